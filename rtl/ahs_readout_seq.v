@@ -9,6 +9,7 @@ module ahs_readout_seq #(
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
+    input  wire                   xing_clear,
 
     // time base
     input  wire [31:0]            tick,

@@ -273,6 +273,7 @@ module ahs_top #(
     ) u_readout_seq (
         .clk            (sort_clk),
         .rst_n          (sort_rst_sync_n),
+        .xing_clear     (sort_xing_clear),
         .tick           (sort_tick),
         .tick_valid     (sort_tick_valid),
         .tick_jump      (sort_tick_jump),
