@@ -1,0 +1,51 @@
+# ============================================================================
+# synth.tcl : default build synthesized for ASAP7
+# ============================================================================
+# Argument: output folder. Writes the netlist, the reports and summary.txt.
+set out      [lindex $argv 0]
+set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# ----------------------------------------------------------------------------
+# Libraries: the cells first, because the first library sets the time unit
+# ----------------------------------------------------------------------------
+read_liberty [list \
+    $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+    $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+    $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+    $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+    $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz]
+read_liberty $lib_dir/fakeram7_2048x39.lib
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+set sources {}
+set list [open rtl/ahs.f]
+foreach line [split [read $list] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "+incdir*" $line] || [string match "#*" $line]} {
+        continue
+    }
+    lappend sources $line
+}
+close $list
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_design_rules -same_polarity
+set_thread_count 8
+
+read_rtl -top ahs_top -include rtl/include {*}$sources
+read_sdc syn/ahs_top.sdc
+synthesize
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+write_netlist $out/ahs_top.v
+report_cell_usage > $out/cells.rpt
+report_checks -path_delay max -group_path_count 3 > $out/setup.rpt
+report_checks -path_delay min -group_path_count 1 > $out/hold.rpt
+
+foreach clock {sort_clk link_clk} {
+    report_checks -path_delay max -to [get_clocks $clock] > $out/setup_$clock.rpt
+}
+report_worst_slack -max > $out/wns.rpt
