@@ -86,6 +86,20 @@ of reset and both of its halves have been cleared. No port accepts a
 transfer while the logic behind it is in reset. The effects of a reset of
 one domain alone are given in section 12.
 
+A domain learns of the other domain's reset through a synchronizer, so the
+timing at the ports is bounded as below. A transfer that a port accepts
+inside the reaction window is cancelled as section 12.4 states.
+
+=============================================== ==============================
+Event                                           Bound
+=============================================== ==============================
+Either reset pin falls, ``run_cmd_ready`` low   within 3 link clocks
+Either reset pin falls, link-domain register    within 3 sort clocks
+access answers PSLVERR
+Later reset pin rises, ``run_cmd_ready`` may    16 link clocks after it
+rise and link-domain registers answer OKAY
+=============================================== ==============================
+
 3 Link Byte Stream
 ==================
 
@@ -129,7 +143,8 @@ A worked example is a frame with counter 0x2A, count/epoch byte 0x81 (one
 hit, epoch bit set) and the hit 0x12345678 (column 0x12, row 0x34,
 timestamp 0x2B3, tot 0x18). Its CRC is 0x81B7, so the frame on the link is
 K28.5, 0x2A, 0x81, 0x12, 0x34, 0x56, 0x78, 0x81, 0xB7. An empty frame with
-counter 0x2A and epoch bit clear has the CRC 0x65AA.
+counter 0x2A has the CRC 0xF422 with the epoch bit clear and 0x65AA with it
+set.
 
 3.3 Frame errors
 ----------------

@@ -53,7 +53,6 @@ module ahs_top #(
     wire link_xing_clear;
     wire sort_xing_hold;
     wire sort_xing_clear;
-    wire link_sees_sort_reset;
     wire sort_sees_link_reset;
 
     ahs_reset_sync u_link_rst (
@@ -77,7 +76,7 @@ module ahs_top #(
         .link_clear           (link_xing_clear),
         .sort_hold            (sort_xing_hold),
         .sort_clear           (sort_xing_clear),
-        .link_sees_sort_reset (link_sees_sort_reset),
+        .link_sees_sort_reset (),
         .sort_sees_link_reset (sort_sees_link_reset)
     );
 

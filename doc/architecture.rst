@@ -1,0 +1,159 @@
+=========================
+Axbridge-HTS Architecture
+=========================
+
+1 Design
+========
+
+Axbridge-HTS is built as one chain per link in front of one router and one
+store per bank, with a single sequencer and packer behind them. Each link has
+its own receiver in the link domain and its own crossing FIFO, filter and
+extender in the sort domain. Link ``l`` feeds bank ``l mod BANKS``, so the
+default build has three links per bank. The units and their files are listed
+below.
+
+==================== =================== ======================================
+Unit                 Domain              Job
+==================== =================== ======================================
+ahs_link_rx          link, per link      Lock, frame parse, CRC, counter check,
+                                         commit or rollback, markers
+ahs_run_ctrl         link                Command port, tick counter F, offset O
+ahs_link_regs        link                Link-domain registers and counters
+ahs_link_cdc         both, per link      Commit and rollback FIFO, gray pointers
+ahs_xing_ctrl        both                Isolate and clear of every crossing
+ahs_tick_sync        sort                F into the sort domain, jump check
+ahs_hit_filter       sort, per link      Hot-pixel mask, column and row range
+ahs_ts_ext           sort, per link      Unwrap, sequence number, window check,
+                                         marker hold
+ahs_bank_router      sort, per bank      Round robin, tokens, late recheck, quota
+ahs_bucket_store     sort, per bank      Fill counters, SRAM, read, lane FIFO
+ahs_readout_seq      sort                Close, barrier, flush, skip, read order
+ahs_slice_packer     sort                Merge, header, data, trailer, stream
+ahs_ctrl_status      sort                APB4 slave, sort counters, bridge
+==================== =================== ======================================
+
+The data path of one link and one bank is drawn below.
+
+.. code-block:: text
+
+    link domain, 125 MHz          |  sort domain, 450 MHz
+                                  |
+    PHY --> link_rx --> link_cdc ---> hit_filter --> ts_ext --+
+            (lock, CRC,  (commit,  |  (mask, range)  (unwrap, |
+             markers)     gray)    |                  window) v
+                                  |                   bank_router <-- tokens --+
+    run_ctrl -- F (gray) ---------+--> tick_sync       (quota, late)          |
+                                  |                        |                  |
+                                  |                   bucket_store <-- reads --+
+                                  |                   (fill, SRAM)            |
+                                  |                        | lanes       readout_seq
+                                  |                   slice_packer <-- slices -+
+    link_regs <--- bridge --------+-- ctrl_status          |
+                                  |   (APB4)          AXI4-Stream
+
+2 Clocks, Resets and Crossings
+==============================
+
+2.1 Crossings
+-------------
+
+Only the signals below cross between the two domains.
+
+======================== =========== ==========================================
+Crossing                 Direction   Method
+======================== =========== ==========================================
+Hits and run markers     link to sort Gray-pointer FIFO, published pointer
+Tick counter F           link to sort Registered gray code, two flops
+Barrier completion       sort to link Toggle, two flops
+Register bridge          both        Request and acknowledge toggles, data held
+Crossing control         both        Async-set capture, two flops, handshake
+======================== =========== ==========================================
+
+The FIFO write side keeps a speculative pointer for the frame being parsed
+and a committed pointer. The pointer that the reader synchronizes is a third,
+published pointer, which steps one entry per link clock toward the committed
+pointer. A frame of n hits lasts at least 4n + 5 link clocks, so the published
+pointer has always caught up before the next commit, and its gray code never
+changes in more than one bit per link clock.
+
+2.2 Resets
+----------
+
+The ordinary logic of each domain is reset by its own pin through a reset
+synchronizer. The crossing state is handled apart, because an asynchronous
+clear in one domain would reach running flops of the other domain inside
+their setup window. A raw reset of either domain sets a capture flop in both
+domains asynchronously, and each capture is synchronized before anything
+uses it. Each side then holds its half of every crossing (the FIFO reads as
+empty and is full to the writer), and clears that half synchronously only
+after it has seen that the other side holds. The hold is released once both
+resets have been released and both halves are clear. The same handshake
+cancels a pending run-control command and a pending bridge access.
+
+3 Ordering
+==========
+
+3.1 Ordered stream of a bank
+----------------------------
+
+Each router merges its links' hits and the sequencer's tokens into one
+ordered stream, tokens first. Every later stage of the bank sees hits and
+closes in the same order. The router keeps the bank's own copy of the close
+pointer C, set by close and load tokens, and drops a hit below it as late.
+A hit checked against C in the extender can therefore still lose a race with
+a close that passes the router first, and it is then dropped, never written
+into a closed bucket. The store reports each close token when it has passed
+the fill counters, and the sequencer reads a bucket only after every store
+has reported its close.
+
+3.2 Write and read of one bucket
+--------------------------------
+
+A read command and a write to the same ring index in the same cycle are
+ordered write first. The returned count includes the write, and the SRAM
+write precedes the read of that slot. While a read is pending, reads and
+writes alternate at the single SRAM port and the router stream stalls in the
+read cycles, so a bucket's reads take at most twice its count.
+
+3.3 Barriers
+------------
+
+Each command makes every receiver write a marker at its next frame boundary.
+The extender holds a marker at its head until every earlier hit has entered
+the router. When every link holds a marker the sequencer acts. For a flush
+it first sends a probe token through every router and waits for the stores'
+answers (newest sequence number written and occupancy), so hits that are
+still between router and store are included. It updates the broadcasts of
+base, R and C before it releases the markers.
+
+3.4 Full ring and skip
+----------------------
+
+Closing is driven by time and stops at C = P + BUCKETS. In that state, with
+closes overdue, nothing more closes until every closed bucket has been read
+(P = C). A probe then tells whether any bank holds a hit. If none does, C and
+P jump to the close target in one step and the next header carries the
+number of buckets skipped. A skip is allowed only from this state.
+
+4 Budgets
+=========
+
+The budgets that set the pipeline and buffer sizes are these.
+
+======================== =====================================================
+Item                     Budget
+======================== =====================================================
+Link at 25 Mhit/s        5 + 4n bytes per n-hit frame, 16-hit frames use 86 %
+Link FIFO                16 uncommitted plus up to 48 committed of 64 entries
+Bank write load          28 % of SRAM cycles on average at 4 links per bank
+Bank reads               at most twice the bucket's count while writes wait
+Readout                  4 hits per cycle into the packer, one beat per cycle
+Nominal bucket           9.6 hits every 14.4 sort clocks, about 4 beats
+Close to last hit        96 sort clocks
+Sort clock               2,222 ps at the slow corner, one 32-bit add per stage
+======================== =====================================================
+
+The default bank holds 8,192 entries of 27 bits, which the RAM wrapper maps
+onto four 2048 x 39 ASAP7 macros. Fill and quota counters are flop arrays,
+because they need a read, a write and a clear in one cycle, and their
+read-modify-write stages forward results to back-to-back hits on one index.
