@@ -336,7 +336,9 @@ DRAIN       Flush, read out every closed bucket, then go idle and
 =========== =========================================================
 
 Hits of frames after a RUN_START or TS_RESET marker are placed against the
-new time base. After a TS_RESET the old epoch's buckets are still being
+new time base. Up to four epochs can have closed buckets that are not yet
+read out. A fifth TS_RESET barrier waits until the oldest of them has been
+read, and ``run_cmd_ready`` stays low until then. After a TS_RESET the old epoch's buckets are still being
 read out while the new epoch's hits are being written.
 
 7 Time Extension and Classification
@@ -422,7 +424,8 @@ early and are dropped and counted. While C = P + BUCKETS and closes are
 overdue (C < CT), no bucket closes until P = C. When P reaches C the block
 checks whether any bank holds a hit. If none does, C and P jump to CT in
 one step, and the header of the next slice carries the number of buckets
-skipped. Otherwise closing resumes one bucket at a time. A skip happens
+skipped. Otherwise closing resumes one bucket at a time. Hits below CT that
+reach a router while the check is under way are dropped as late. A skip happens
 only in this state, so normal traffic never loses an empty slice.
 
 8.4 Flush
@@ -653,10 +656,13 @@ TS_RESET before the next RUN_START.
 
 A sort-domain reset loses the ring, the sort-domain counters and the sort
 registers, and cancels a pending command. A cancelled DRAIN ends the run.
-While the sort domain is in reset the receivers drop run-input frames as
-fifo overflow. Once both domains are out of reset and the run is active,
-every receiver writes a RUN_START marker with the current O, and the sort
-domain starts with C = P = CT, epoch 0 and base 0.
+Run-input frames that begin while the sort domain is in reset, or before
+the receiver has written the RUN_START marker that follows the reset, are
+dropped as fifo overflow. Once both domains are out of reset and the run is
+active, every receiver writes a RUN_START marker with the current O, and
+the sort domain starts with epoch 0, base 0 and C = P = CT. Where CT lies
+less than one lateness below base, C = P = base instead, so no slice is
+emitted with a negative bucket number.
 
 12.3 Time base
 --------------

@@ -1,0 +1,169 @@
+====================
+Design Review Record
+====================
+
+1 Method
+========
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who were given only the requirements and the plan. They worked concrete
+cases through it (operations meeting on one state, full queues, errors and
+resets in mid-operation) and recomputed its budgets. A second review of the
+plan later added the cases R-14 to R-19. Each finding below was fixed in the
+plan before the RTL was written, or is marked otherwise.
+
+2 Findings
+==========
+
+The findings are listed below with the test or run that covers each one.
+Test names are those of ``make test`` (top-level tests) and the unit
+testbenches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A 5-hit frame commits and the committed FIFO pointer jumps by five in
+       one link clock. Three gray bits change at once, and the reader can
+       replay stale entries.
+     - high
+     - A published pointer steps one entry per link clock toward the
+       committed pointer, and only it is synchronized.
+     - tb_cdc (back-to-back commits, random clock ratios), pointer-step
+       assertion in ahs_link_cdc_chk
+   * - DR-02
+     - After TS_RESET or RUN_START the routers keep their old copy of C, so
+       every new hit is late, or a late hit lands in the next lap.
+     - high
+     - Close tokens carry their sequence number, and a load token sets every
+       router's copy at each barrier and skip.
+     - run_ctrl
+   * - DR-03
+     - A hit recorded before a timestamp reset arrives after it and is
+       placed into a wrong bucket of the new epoch.
+     - high
+     - The frame header carries the sensor's epoch bit, and hits of a frame
+       with the wrong bit are late.
+     - faults (wrong epoch bit), run_ctrl
+   * - DR-04
+     - RUN_START after TS_RESET or DRAIN sets C behind buckets already
+       output, so bucket numbers repeat.
+     - medium
+     - C never decreases. RUN_START sets C = P to the larger of C and the
+       close target in one continuous sequence.
+     - run_ctrl, sequence check of the stream sink
+   * - DR-05
+     - Three links commit 16-hit frames together and a closed bucket's reads
+       wait 48 to 64 cycles, missing the 96-cycle latency.
+     - high
+     - While a read is pending, reads and writes alternate and the router
+       stream stalls.
+     - tb_store (read during a write burst), latency
+   * - DR-06
+     - A symmetric unwrap places hits more than 1,024 ticks late into future
+       buckets, and the lateness limit exceeded the ring at 64 buckets.
+     - high
+     - Past-biased unwrap with a 16-tick margin, L limited to
+       min(750, 4 x BUCKETS - 36).
+     - corners (11-bit wrap), regs (LATENESS clamp); the 64 and 512-bucket
+       builds are not run yet
+   * - DR-07
+     - A second RUN_START during a run jumps C and P past closed unread
+       buckets, losing hits uncounted.
+     - high
+     - RUN_START only when idle and DRAIN only when running, others ignored
+       with a status bit.
+     - run_ctrl (illegal commands in each state)
+   * - DR-08
+     - A link reset clears the committed pointer, whose gray code reaches the
+       reader before the reset state does, and a 3 ns sort reset is missed by
+       the link side.
+     - high
+     - A reset of either domain is captured in both domains and the crossing
+       halves are isolated, then cleared, by a handshake.
+     - tb_cdc (resets of either side, pulse shorter than a link clock),
+       reset_sort, reset_link
+   * - DR-09
+     - A sort reset during a pending DRAIN leaves run-control ready low
+       forever, and a link reset during a bridge write can replay it.
+     - high
+     - A reset of either domain cancels the pending command and the pending
+       bridge access, which ends with PSLVERR.
+     - reset_sort, reset_link
+   * - DR-10
+     - The QUOTA reset value equals SLOTS at 16 slots and exceeds it in the
+       formal build, so quota never acts.
+     - medium
+     - Reset value SLOTS/2, writes clamped to 1..SLOTS.
+     - regs, tb_store; the 16 and 64-slot builds are not run yet
+   * - DR-11
+     - TS_RESET at nominal load with 32-hit frames stalls early links for
+       2.7 us and overflows the 64-entry FIFO.
+     - medium
+     - Frames limited to 16 hits, and the chains are released as soon as
+       the flush tokens are issued.
+     - run_ctrl (TS_RESET under full traffic)
+   * - DR-12
+     - After 10 ms of backpressure the catch-up emits 312,500 empty slices,
+       and past 17 s of lag the signed close test wraps.
+     - medium
+     - Skip of the empty stretch with the count in the next header.
+     - long_bp
+   * - DR-13
+     - The link budget counted payload only, so 5-hit frames fill a link.
+     - medium
+     - Budget of 5 + 4n bytes per frame, 16-hit frames use 86 %.
+     - uc1 (link utilization printed)
+   * - R-14
+     - RUN_START more than 17.2 s after the last close compares C = 0 with a
+       close target more than 2^29 away, and every hit is late for seconds.
+       A quiet bank's newest number ages the same way.
+     - high
+     - While idle, C = P follow the close target. After a sort reset the
+       first RUN_START loads the target directly. The newest number carries
+       a valid bit cleared by a close at or beyond it.
+     - idle-follow assertion in ahs_readout_seq_chk; no simulation spans
+       17 s
+   * - R-15
+     - A flush or a skip decides on the newest number already written while
+       a hit is still between router and store, which then lands in the
+       next epoch or the next lap.
+     - high
+     - Both decisions send a probe token through every router first and use
+       the stores' answers to it.
+     - run_ctrl, long_bp, alias
+   * - R-16
+     - After a long stall the skip needs P = C, which only the backlog of
+       empty slices reaches, so good hits are lost long after the output
+       resumes. In quiet traffic the same rule could drop needed empty slices.
+     - medium
+     - With the ring full and closes overdue, closing stops until P = C, then
+       a probe decides between a skip and normal closing. No skip elsewhere.
+     - long_bp
+   * - R-17
+     - A link-domain reset returns the block's epoch bit to 0 while the
+       sensors keep 1, and every later TS_RESET keeps them opposite.
+     - high
+     - EPOCH_EXPECT is writable while idle and EPOCH_SEEN shows the received
+       bit, so software aligns them before RUN_START.
+     - epoch_align
+   * - R-18
+     - Two timestamp resets under backpressure leave buckets of three epochs
+       in the ring, and one base cannot number them all.
+     - high
+     - The sequencer keeps the start, base and epoch of up to four epochs and
+       builds each header from the epoch of its bucket.
+     - two_ts_reset_bp
+   * - R-19
+     - A raw reset clears crossing flops that the other domain samples, inside
+       its setup window.
+     - high
+     - Crossing state is never cleared asynchronously. It is isolated and
+       cleared synchronously by the handshake of DR-08.
+     - tb_cdc, reset_sort, reset_link
