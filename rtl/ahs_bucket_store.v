@@ -1,6 +1,9 @@
 // ============================================================================
 // ahs_bucket_store.v : bucket fill counters and bank SRAM
 // ============================================================================
+// BANK_ID only names the instance, and the shared include holds the codes of
+// every unit.
+/* verilator lint_off UNUSEDPARAM */
 module ahs_bucket_store #(
     parameter BANK_ID = 0,
     parameter BANKS   = 4,
@@ -8,39 +11,502 @@ module ahs_bucket_store #(
     parameter BUCKETS = 256,
     parameter SLOTS   = 32
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // ordered stream from the router
-    input  wire                   st_valid,
-    input  wire [1:0]             st_op,
-    input  wire [29:0]            st_seq,
-    input  wire [26:0]            st_entry,
-    output wire                   st_ready,
+    input  wire        st_valid,
+    input  wire [ 1:0] st_op,
+    input  wire [29:0] st_seq,
+    input  wire [26:0] st_entry,
+    output wire        st_ready,
 
     // token results
-    output wire                   close_valid,
-    output wire [29:0]            close_seq,
-    output wire                   probe_valid,
-    output wire                   newest_valid,
-    output wire [29:0]            newest_seq,
-    output wire                   occupied,
+    output wire        close_valid,
+    output wire [29:0] close_seq,
+    output wire        probe_valid,
+    output wire        newest_valid,
+    output wire [29:0] newest_seq,
+    output wire        occupied,
 
     // read command and result
-    input  wire                   rd_cmd_valid,
-    input  wire [29:0]            rd_cmd_seq,
-    output wire                   rd_cmd_ready,
-    output wire                   rd_count_valid,
-    output wire [6:0]             rd_count,
-    output wire                   rd_lost,
-    output wire                   rd_done,
+    input  wire        rd_cmd_valid,
+    input  wire [29:0] rd_cmd_seq,
+    output wire        rd_cmd_ready,
+    output wire        rd_count_valid,
+    output wire [ 6:0] rd_count,
+    output wire        rd_lost,
+    output wire        rd_done,
 
     // lane FIFO to the packer
-    output wire                   lane_valid,
-    output wire [26:0]            lane_entry,
-    input  wire                   lane_ready,
+    output wire        lane_valid,
+    output wire [26:0] lane_entry,
+    input  wire        lane_ready,
 
-    output wire [LANES-1:0]       ev_overflow,
-    output wire [LANES-1:0]       ev_stored
+    output wire [LANES-1:0] ev_overflow,
+    output wire [LANES-1:0] ev_stored
 );
+
+    `include "ahs_defs.vh"
+    /* verilator lint_on UNUSEDPARAM */
+
+    // ------------------------------------------------------------------------
+    // Sizes
+    // ------------------------------------------------------------------------
+    localparam IDX_W = $clog2(BUCKETS);
+    localparam SLOT_W = $clog2(SLOTS);
+    localparam CNT_W = SLOT_W + 1;
+    localparam DEPTH = BUCKETS * SLOTS;
+    localparam ADDR_W = IDX_W + SLOT_W;
+    localparam HELD_W = ADDR_W + 1;
+    localparam BANK_SH = $clog2(BANKS);
+    localparam LANE_AW = 4;
+    localparam LANE_DEPTH = 1 << LANE_AW;
+
+    integer i;
+
+    reg     alive_q;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            alive_q <= 1'b0;
+        end else begin
+            alive_q <= 1'b1;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Accept : fill and lost reads
+    // ------------------------------------------------------------------------
+    // The stream and the read command each read the counter arrays in the
+    // cycle they are accepted, and the next stage corrects both reads with
+    // the updates of the cycle before.
+    reg  [      CNT_W-1:0] fill_q    [0:BUCKETS-1];
+    reg  [    BUCKETS-1:0] lost_q;
+
+    wire                   st_take;
+    wire                   cmd_take;
+    wire [      IDX_W-1:0] st_idx;
+    wire [      IDX_W-1:0] cmd_idx;
+
+    reg                    a_valid_q;
+    reg  [   AHS_OP_W-1:0] a_op_q;
+    reg  [  AHS_SEQ_W-1:0] a_seq_q;
+    reg  [AHS_ENTRY_W-1:0] a_entry_q;
+    reg  [      CNT_W-1:0] a_fill_q;
+    reg                    a_lost_q;
+
+    reg                    c_valid_q;
+    reg  [      IDX_W-1:0] c_idx_q;
+    reg  [      CNT_W-1:0] c_fill_q;
+    reg                    c_lost_q;
+
+    assign st_take  = st_valid && st_ready;
+    assign cmd_take = rd_cmd_valid && rd_cmd_ready;
+    assign st_idx   = st_seq[IDX_W-1:0];
+    assign cmd_idx  = rd_cmd_seq[IDX_W-1:0];
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            a_valid_q <= 1'b0;
+            a_op_q    <= AHS_OP_HIT;
+            a_seq_q   <= {AHS_SEQ_W{1'b0}};
+            a_entry_q <= {AHS_ENTRY_W{1'b0}};
+            a_fill_q  <= {CNT_W{1'b0}};
+            a_lost_q  <= 1'b0;
+            c_valid_q <= 1'b0;
+            c_idx_q   <= {IDX_W{1'b0}};
+            c_fill_q  <= {CNT_W{1'b0}};
+            c_lost_q  <= 1'b0;
+        end else begin
+            a_valid_q <= st_take;
+            a_op_q    <= st_op;
+            a_seq_q   <= st_seq;
+            a_entry_q <= st_entry;
+            a_fill_q  <= fill_q[st_idx];
+            a_lost_q  <= lost_q[st_idx];
+            c_valid_q <= cmd_take;
+            c_idx_q   <= cmd_idx;
+            c_fill_q  <= fill_q[cmd_idx];
+            c_lost_q  <= lost_q[cmd_idx];
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Fill stage
+    // ------------------------------------------------------------------------
+    wire [IDX_W-1:0] a_idx;
+    reg              upd_valid_q;
+    reg  [IDX_W-1:0] upd_idx_q;
+    reg  [CNT_W-1:0] upd_fill_q;
+    reg              upd_lost_q;
+    reg              clr_valid_q;
+    reg  [IDX_W-1:0] clr_idx_q;
+    reg  [CNT_W-1:0] op_fill;
+    reg              op_lost;
+    reg  [CNT_W-1:0] cmd_fill;
+    reg              cmd_lost;
+    wire             a_hit;
+    wire             a_full;
+    wire             a_write;
+    wire             a_overflow;
+    wire             a_set_lost;
+    wire             a_close;
+    wire             a_probe;
+    wire [CNT_W-1:0] fill_next;
+    wire             lost_next;
+    wire             op_update;
+    wire             same_idx;
+    wire [CNT_W-1:0] count_now;
+    wire             lost_now;
+
+    assign a_idx = a_seq_q[IDX_W-1:0];
+
+    // Forwarding of last cycle's update and clear
+    always @(*) begin
+        if (upd_valid_q && (upd_idx_q == a_idx)) begin
+            op_fill = upd_fill_q;
+            op_lost = upd_lost_q;
+        end else if (clr_valid_q && (clr_idx_q == a_idx)) begin
+            op_fill = {CNT_W{1'b0}};
+            op_lost = 1'b0;
+        end else begin
+            op_fill = a_fill_q;
+            op_lost = a_lost_q;
+        end
+
+        if (upd_valid_q && (upd_idx_q == c_idx_q)) begin
+            cmd_fill = upd_fill_q;
+            cmd_lost = upd_lost_q;
+        end else if (clr_valid_q && (clr_idx_q == c_idx_q)) begin
+            cmd_fill = {CNT_W{1'b0}};
+            cmd_lost = 1'b0;
+        end else begin
+            cmd_fill = c_fill_q;
+            cmd_lost = c_lost_q;
+        end
+    end
+
+    assign a_hit      = a_valid_q && (a_op_q == AHS_OP_HIT);
+    assign a_full     = op_fill[CNT_W-1];
+    assign a_write    = a_hit && !a_full;
+    assign a_overflow = a_hit && a_full;
+    assign a_set_lost = a_overflow || (a_valid_q && (a_op_q == AHS_OP_LOST));
+    assign a_close    = a_valid_q && (a_op_q == AHS_OP_CLOSE);
+    assign a_probe    = a_valid_q && (a_op_q == AHS_OP_PROBE);
+    assign fill_next  = a_write ? op_fill + 1'b1 : op_fill;
+    assign lost_next  = op_lost || a_set_lost;
+    assign op_update  = a_write || a_set_lost;
+
+    // A write in the cycle of the read command of its index is ordered
+    // first, so the count and lost flag returned include it.
+    assign same_idx   = c_valid_q && a_valid_q && (c_idx_q == a_idx);
+    assign count_now  = same_idx ? fill_next : cmd_fill;
+    assign lost_now   = same_idx ? lost_next : cmd_lost;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            for (i = 0; i < BUCKETS; i = i + 1) begin
+                fill_q[i] <= {CNT_W{1'b0}};
+            end
+            lost_q <= {BUCKETS{1'b0}};
+        end else begin
+            for (i = 0; i < BUCKETS; i = i + 1) begin
+                if (c_valid_q && (c_idx_q == i[IDX_W-1:0])) begin
+                    fill_q[i] <= {CNT_W{1'b0}};
+                    lost_q[i] <= 1'b0;
+                end else if (op_update && (a_idx == i[IDX_W-1:0])) begin
+                    fill_q[i] <= fill_next;
+                    lost_q[i] <= lost_next;
+                end
+            end
+        end
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            upd_valid_q <= 1'b0;
+            upd_idx_q   <= {IDX_W{1'b0}};
+            upd_fill_q  <= {CNT_W{1'b0}};
+            upd_lost_q  <= 1'b0;
+            clr_valid_q <= 1'b0;
+            clr_idx_q   <= {IDX_W{1'b0}};
+        end else begin
+            upd_valid_q <= op_update && !same_idx;
+            upd_idx_q   <= a_idx;
+            upd_fill_q  <= fill_next;
+            upd_lost_q  <= lost_next;
+            clr_valid_q <= c_valid_q;
+            clr_idx_q   <= c_idx_q;
+        end
+    end
+
+    // Lane of the entry's link
+    wire [AHS_LINK_W-1:0] a_link;
+    wire [AHS_LINK_W-1:0] a_lane;
+    reg  [     LANES-1:0] a_lane_bit;
+
+    assign a_link = a_entry_q[AHS_ENTRY_W-1-:AHS_LINK_W];
+    assign a_lane = a_link >> BANK_SH;
+
+    always @(*) begin
+        for (i = 0; i < LANES; i = i + 1) begin
+            a_lane_bit[i] = (a_lane == i[AHS_LINK_W-1:0]);
+        end
+    end
+
+    reg [LANES-1:0] ev_stored_q;
+    reg [LANES-1:0] ev_overflow_q;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ev_stored_q   <= {LANES{1'b0}};
+            ev_overflow_q <= {LANES{1'b0}};
+        end else begin
+            ev_stored_q   <= a_write ? a_lane_bit : {LANES{1'b0}};
+            ev_overflow_q <= a_overflow ? a_lane_bit : {LANES{1'b0}};
+        end
+    end
+
+    assign ev_stored   = ev_stored_q;
+    assign ev_overflow = ev_overflow_q;
+
+    // ------------------------------------------------------------------------
+    // Close, probe and newest written bucket
+    // ------------------------------------------------------------------------
+    reg                  close_valid_q;
+    reg  [AHS_SEQ_W-1:0] close_seq_q;
+    reg                  probe_valid_q;
+    reg                  newest_valid_q;
+    reg  [AHS_SEQ_W-1:0] newest_seq_q;
+    wire [AHS_SEQ_W-1:0] newest_diff;
+    wire                 at_or_after;
+
+    assign newest_diff = a_seq_q - newest_seq_q;
+    assign at_or_after = !newest_diff[AHS_SEQ_W-1];
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            close_valid_q  <= 1'b0;
+            close_seq_q    <= {AHS_SEQ_W{1'b0}};
+            probe_valid_q  <= 1'b0;
+            newest_valid_q <= 1'b0;
+            newest_seq_q   <= {AHS_SEQ_W{1'b0}};
+        end else begin
+            close_valid_q <= a_close;
+            close_seq_q   <= a_seq_q;
+            probe_valid_q <= a_probe;
+
+            if (a_write && (!newest_valid_q || at_or_after)) begin
+                newest_valid_q <= 1'b1;
+                newest_seq_q   <= a_seq_q;
+            end else if (a_close && at_or_after) begin
+                newest_valid_q <= 1'b0;
+            end
+        end
+    end
+
+    assign close_valid  = close_valid_q;
+    assign close_seq    = close_seq_q;
+    assign probe_valid  = probe_valid_q;
+    assign newest_valid = newest_valid_q;
+    assign newest_seq   = newest_seq_q;
+
+    // ------------------------------------------------------------------------
+    // Read engine
+    // ------------------------------------------------------------------------
+    reg               rd_pend_q;
+    reg               rd_count_valid_q;
+    reg  [ CNT_W-1:0] rd_count_q;
+    reg               rd_lost_q;
+    reg  [ IDX_W-1:0] rd_idx_q;
+    reg  [ CNT_W-1:0] rd_left_q;
+    reg  [SLOT_W-1:0] rd_slot_q;
+    reg               rd_zero_q;
+    reg               rd_turn_q;
+    reg               port_rd_q;
+    reg               port_last_q;
+    reg               rdata_valid_q;
+    reg               rdata_last_q;
+    reg               rd_done_q;
+    reg  [ LANE_AW:0] lane_space_q;
+    wire [       6:0] rd_count_ext;
+    wire              rd_active;
+    wire              rd_go;
+    wire              read_end;
+    wire              lane_pop;
+
+    // Reads take the SRAM cycles that the fill stage leaves free. While a
+    // read is under way every other stream cycle is refused, so a bucket of
+    // n hits needs at most 2n SRAM cycles under a write burst.
+    assign rd_active = c_valid_q || (rd_left_q != {CNT_W{1'b0}});
+    assign rd_go     = (rd_left_q != {CNT_W{1'b0}}) && !a_write
+                       && (lane_space_q != {(LANE_AW + 1) {1'b0}});
+    assign read_end = (rdata_valid_q && rdata_last_q) || rd_zero_q;
+    assign st_ready  = alive_q && !(rd_active && rd_turn_q
+                       && (lane_space_q != {(LANE_AW + 1) {1'b0}}));
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rd_pend_q        <= 1'b0;
+            rd_count_valid_q <= 1'b0;
+            rd_count_q       <= {CNT_W{1'b0}};
+            rd_lost_q        <= 1'b0;
+            rd_idx_q         <= {IDX_W{1'b0}};
+            rd_left_q        <= {CNT_W{1'b0}};
+            rd_slot_q        <= {SLOT_W{1'b0}};
+            rd_zero_q        <= 1'b0;
+            rd_turn_q        <= 1'b0;
+            port_rd_q        <= 1'b0;
+            port_last_q      <= 1'b0;
+            rdata_valid_q    <= 1'b0;
+            rdata_last_q     <= 1'b0;
+            rd_done_q        <= 1'b0;
+        end else begin
+            // command and count
+            if (cmd_take) begin
+                rd_pend_q <= 1'b1;
+            end else if (read_end) begin
+                rd_pend_q <= 1'b0;
+            end
+
+            rd_count_valid_q <= c_valid_q;
+            rd_zero_q        <= c_valid_q && (count_now == {CNT_W{1'b0}});
+            if (c_valid_q) begin
+                rd_count_q <= count_now;
+                rd_lost_q  <= lost_now;
+                rd_idx_q   <= c_idx_q;
+                rd_left_q  <= count_now;
+                rd_slot_q  <= {SLOT_W{1'b0}};
+            end else if (rd_go) begin
+                rd_left_q <= rd_left_q - 1'b1;
+                rd_slot_q <= rd_slot_q + 1'b1;
+            end
+
+            // stream turns
+            if (cmd_take) begin
+                rd_turn_q <= 1'b1;
+            end else if (rd_active) begin
+                rd_turn_q <= !rd_turn_q;
+            end
+
+            // read data tracking
+            port_rd_q     <= rd_go;
+            port_last_q   <= rd_go && (rd_left_q == {{(CNT_W - 1) {1'b0}}, 1'b1});
+            rdata_valid_q <= port_rd_q;
+            rdata_last_q  <= port_last_q;
+            rd_done_q     <= read_end;
+        end
+    end
+
+    assign rd_cmd_ready   = alive_q && !rd_pend_q;
+    assign rd_count_valid = rd_count_valid_q;
+    assign rd_count       = rd_count_ext;
+    assign rd_lost        = rd_lost_q;
+    assign rd_done        = rd_done_q;
+
+    generate
+        if (CNT_W < 7) begin : g_count_pad
+            assign rd_count_ext = {{(7 - CNT_W) {1'b0}}, rd_count_q};
+        end else begin : g_count_full
+            assign rd_count_ext = rd_count_q;
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Hits held
+    // ------------------------------------------------------------------------
+    reg [HELD_W-1:0] held_q;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            held_q <= {HELD_W{1'b0}};
+        end else begin
+            held_q <= held_q + {{(HELD_W - 1) {1'b0}}, a_write}
+                             - (rd_done_q ? {{(HELD_W - CNT_W) {1'b0}}, rd_count_q}
+                                          : {HELD_W{1'b0}});
+        end
+    end
+
+    assign occupied = (held_q != {HELD_W{1'b0}});
+
+    // ------------------------------------------------------------------------
+    // SRAM port
+    // ------------------------------------------------------------------------
+    reg                    ram_en_q;
+    reg                    ram_we_q;
+    reg  [     ADDR_W-1:0] ram_addr_q;
+    reg  [AHS_ENTRY_W-1:0] ram_wdata_q;
+    wire [AHS_ENTRY_W-1:0] ram_rdata;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ram_en_q <= 1'b0;
+            ram_we_q <= 1'b0;
+        end else begin
+            ram_en_q <= a_write || rd_go;
+            ram_we_q <= a_write;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (a_write) begin
+            ram_addr_q  <= {a_idx, op_fill[SLOT_W-1:0]};
+            ram_wdata_q <= a_entry_q;
+        end else if (rd_go) begin
+            ram_addr_q <= {rd_idx_q, rd_slot_q};
+        end
+    end
+
+    ahs_sp_ram #(
+        .DEPTH(DEPTH),
+        .WIDTH(AHS_ENTRY_W)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_en_q),
+        .we   (ram_we_q),
+        .addr (ram_addr_q),
+        .wdata(ram_wdata_q),
+        .rdata(ram_rdata)
+    );
+
+    // ------------------------------------------------------------------------
+    // Lane FIFO
+    // ------------------------------------------------------------------------
+    // Space is reserved when a read is issued, so data in flight from the
+    // SRAM always finds room.
+    reg [AHS_ENTRY_W-1:0] lane_mem  [0:LANE_DEPTH-1];
+    reg [      LANE_AW:0] lane_wr_q;
+    reg [      LANE_AW:0] lane_rd_q;
+
+    assign lane_valid = (lane_wr_q != lane_rd_q);
+    assign lane_pop   = lane_valid && lane_ready;
+    assign lane_entry = lane_mem[lane_rd_q[LANE_AW-1:0]];
+
+    always @(posedge clk) begin
+        if (rdata_valid_q) begin
+            lane_mem[lane_wr_q[LANE_AW-1:0]] <= ram_rdata;
+        end
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            lane_wr_q    <= {(LANE_AW + 1) {1'b0}};
+            lane_rd_q    <= {(LANE_AW + 1) {1'b0}};
+            lane_space_q <= LANE_DEPTH[LANE_AW:0];
+        end else begin
+            if (rdata_valid_q) begin
+                lane_wr_q <= lane_wr_q + 1'b1;
+            end
+            if (lane_pop) begin
+                lane_rd_q <= lane_rd_q + 1'b1;
+            end
+            lane_space_q <= lane_space_q + {{LANE_AW{1'b0}}, lane_pop} - {{LANE_AW{1'b0}}, rd_go};
+        end
+    end
+
+    // Upper sequence bits of a read command are not needed to address
+    // the bank.
+    wire unused_cmd_bits = ^rd_cmd_seq[AHS_SEQ_W-1:IDX_W];
+
 endmodule
