@@ -1,75 +1,914 @@
 // ============================================================================
 // ahs_readout_seq.v : bucket close, barriers and read scheduling
 // ============================================================================
+// SLOTS is taken for a uniform parameter list, and the shared include holds
+// the codes of every unit.
+/* verilator lint_off UNUSEDPARAM */
 module ahs_readout_seq #(
     parameter LINKS   = 12,
     parameter BANKS   = 4,
     parameter BUCKETS = 256,
     parameter SLOTS   = 32
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   xing_clear,
+    input wire clk,
+    input wire rst_n,
+    input wire xing_clear,
 
     // time base
-    input  wire [31:0]            tick,
-    input  wire                   tick_valid,
-    input  wire                   tick_jump,
-    input  wire                   link_in_reset,
-    input  wire [9:0]             cfg_lateness,
+    input wire [31:0] tick,
+    input wire        tick_valid,
+    input wire        tick_jump,
+    input wire        link_in_reset,
+    input wire [ 9:0] cfg_lateness,
 
     // time and window to the extenders
-    output wire [31:0]            ref_time,
-    output wire                   time_valid,
-    output wire [29:0]            seq_base,
-    output wire [29:0]            close_seq,
-    output wire [29:0]            read_seq,
-    output wire [29:0]            window_end,
+    output wire [31:0] ref_time,
+    output wire        time_valid,
+    output wire [29:0] seq_base,
+    output wire [29:0] close_seq,
+    output wire [29:0] read_seq,
+    output wire [29:0] window_end,
 
     // run markers
-    input  wire [LINKS-1:0]       mk_valid,
-    input  wire [LINKS*2-1:0]     mk_cmd,
-    input  wire [LINKS*32-1:0]    mk_offset,
-    output wire                   mk_release,
-    output wire                   barrier_toggle,
+    input  wire [   LINKS-1:0] mk_valid,
+    input  wire [ LINKS*2-1:0] mk_cmd,
+    input  wire [LINKS*32-1:0] mk_offset,
+    output wire                mk_release,
+    output wire                barrier_toggle,
 
     // tokens to the routers
-    output wire                   tok_valid,
-    output wire [1:0]             tok_kind,
-    output wire [29:0]            tok_seq,
-    input  wire [BANKS-1:0]       tok_ready,
+    output wire             tok_valid,
+    output wire [      1:0] tok_kind,
+    output wire [     29:0] tok_seq,
+    input  wire [BANKS-1:0] tok_ready,
 
     // store results
-    input  wire [BANKS-1:0]       close_valid,
-    input  wire [BANKS*30-1:0]    close_seq_in,
-    input  wire [BANKS-1:0]       probe_valid,
-    input  wire [BANKS-1:0]       newest_valid,
-    input  wire [BANKS*30-1:0]    newest_seq,
-    input  wire [BANKS-1:0]       occupied,
+    input wire [   BANKS-1:0] close_valid,
+    input wire [BANKS*30-1:0] close_seq_in,
+    input wire [   BANKS-1:0] probe_valid,
+    input wire [   BANKS-1:0] newest_valid,
+    input wire [BANKS*30-1:0] newest_seq,
+    input wire [   BANKS-1:0] occupied,
 
     // read commands
-    output wire                   rd_cmd_valid,
-    output wire [29:0]            rd_cmd_seq,
-    input  wire [BANKS-1:0]       rd_cmd_ready,
-    input  wire [BANKS-1:0]       rd_count_valid,
-    input  wire [BANKS*7-1:0]     rd_count,
-    input  wire [BANKS-1:0]       rd_lost,
-    input  wire [BANKS-1:0]       rd_done,
+    output wire               rd_cmd_valid,
+    output wire [       29:0] rd_cmd_seq,
+    input  wire [  BANKS-1:0] rd_cmd_ready,
+    input  wire [  BANKS-1:0] rd_count_valid,
+    input  wire [BANKS*7-1:0] rd_count,
+    input  wire [  BANKS-1:0] rd_lost,
+    input  wire [  BANKS-1:0] rd_done,
 
     // slice descriptors to the packer
-    output wire                   desc_valid,
-    output wire [29:0]            desc_seq,
-    output wire [29:0]            desc_bucket,
-    output wire [7:0]             desc_epoch,
-    output wire [31:0]            desc_skipped,
-    output wire [BANKS*7-1:0]     desc_count,
-    output wire                   desc_lost,
-    input  wire                   desc_ready,
+    output wire               desc_valid,
+    output wire [       29:0] desc_seq,
+    output wire [       29:0] desc_bucket,
+    output wire [        7:0] desc_epoch,
+    output wire [       31:0] desc_skipped,
+    output wire [BANKS*7-1:0] desc_count,
+    output wire               desc_lost,
+    input  wire               desc_ready,
 
     // status
-    output wire                   running,
-    output wire                   flushing,
-    output wire                   barrier_busy,
-    output wire [7:0]             epoch
+    output wire       running,
+    output wire       flushing,
+    output wire       barrier_busy,
+    output wire [7:0] epoch
 );
+
+    `include "ahs_defs.vh"
+    /* verilator lint_on UNUSEDPARAM */
+
+    // ------------------------------------------------------------------------
+    // Sizes and codes
+    // ------------------------------------------------------------------------
+    localparam FILL_W = $clog2(BUCKETS) + 1;
+    localparam SCAN_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+    localparam COUNT_W = 7;
+    localparam ENTRY_W = AHS_EPOCH_W + AHS_SEQ_W;
+    localparam EPOCH_DEPTH = 4;
+    localparam SETTLE_W = 3;
+    localparam TICK_RUN_W = 4;
+    localparam SKIP_W = 32;
+    localparam YOUNG_LSB = 8;
+
+    localparam integer BUCKETS_I = BUCKETS;
+    localparam integer FLUSH_MAX_I = BUCKETS - 1;
+    localparam [FILL_W-1:0] FILL_FULL = BUCKETS_I[FILL_W-1:0];
+    localparam [FILL_W-1:0] FLUSH_MAX = FLUSH_MAX_I[FILL_W-1:0];
+    localparam [AHS_SEQ_W-1:0] RING_SPAN = BUCKETS_I[AHS_SEQ_W-1:0];
+    localparam [SETTLE_W-1:0] SETTLE_CYCLES = 3'd5;
+    localparam integer SCAN_LAST_I = BANKS - 1;
+    localparam [SCAN_W-1:0] SCAN_LAST = SCAN_LAST_I[SCAN_W-1:0];
+
+    localparam STATE_W = 5;
+    localparam [4:0] ST_IDLE = 5'd0;
+    localparam [4:0] ST_RUN = 5'd1;
+    localparam [4:0] ST_SKIP_WAIT = 5'd2;
+    localparam [4:0] ST_SKIP_CHECK = 5'd3;
+    localparam [4:0] ST_SKIP_LOAD = 5'd4;
+    localparam [4:0] ST_SKIP_RESULT = 5'd5;
+    localparam [4:0] ST_SKIP_DECIDE = 5'd6;
+    localparam [4:0] ST_SKIP_UNDO = 5'd7;
+    localparam [4:0] ST_FLUSH_PROBE = 5'd8;
+    localparam [4:0] ST_FLUSH_RESULT = 5'd9;
+    localparam [4:0] ST_FLUSH_SCAN = 5'd10;
+    localparam [4:0] ST_FLUSH_COUNT = 5'd11;
+    localparam [4:0] ST_FLUSH_CLOSE = 5'd12;
+    localparam [4:0] ST_FLUSH_EMPTY = 5'd13;
+    localparam [4:0] ST_EPOCH = 5'd14;
+    localparam [4:0] ST_ADOPT = 5'd15;
+    localparam [4:0] ST_SETTLE = 5'd16;
+    localparam [4:0] ST_LOAD = 5'd17;
+    localparam [4:0] ST_RELEASE = 5'd18;
+
+    localparam FLUSH_W = 2;
+    localparam [1:0] FLUSH_TS = 2'd0;
+    localparam [1:0] FLUSH_DRAIN = 2'd1;
+    localparam [1:0] FLUSH_LINK = 2'd2;
+
+    integer b;
+
+    // Link 0 speaks for the barrier, because every link stops at a marker of
+    // the same command. Closes are tracked by count per store, so the close
+    // numbers the stores report are only checked by the bound checker.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire    unused_inputs;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_inputs = ^{mk_cmd[LINKS*AHS_CMD_W-1:AHS_CMD_W], mk_offset[LINKS*32-1:32], close_seq_in};
+
+    // ------------------------------------------------------------------------
+    // Registers
+    // ------------------------------------------------------------------------
+    reg  [      STATE_W-1:0] state_q;
+    reg                      running_q;
+    reg                      fresh_q;
+    reg                      lr_pending_q;
+
+    reg  [             31:0] offset_q;
+    reg                      offset_stale_q;
+    reg                      jump_seen_q;
+    reg  [   TICK_RUN_W-1:0] tick_run_q;
+    reg  [             31:0] ref_q;
+    reg                      time_valid_q;
+    reg  [    AHS_SEQ_W-1:0] ref_late_q;
+    reg  [    AHS_SEQ_W-1:0] target_q;
+    reg                      target_ahead_q;
+
+    reg  [    AHS_SEQ_W-1:0] base_q;
+    reg  [  AHS_EPOCH_W-1:0] epoch_q;
+    reg  [    AHS_SEQ_W-1:0] close_q;
+    reg  [    AHS_SEQ_W-1:0] read_q;
+    reg  [    AHS_SEQ_W-1:0] window_end_q;
+    reg  [       FILL_W-1:0] fill_q;
+    reg                      close_cool_q;
+    reg  [       FILL_W-1:0] pend_q           [0:BANKS-1];
+
+    reg                      tok_req_q;
+    reg  [    AHS_TOK_W-1:0] tok_kind_q;
+    reg  [    AHS_SEQ_W-1:0] tok_seq_q;
+
+    reg  [    AHS_CMD_W-1:0] bar_cmd_q;
+    reg  [             31:0] bar_offset_q;
+    reg                      bar_active_q;
+    reg                      bar_link_reset_q;
+    reg                      release_q;
+    reg                      release_cool_q;
+    reg                      toggle_q;
+    reg  [     SETTLE_W-1:0] settle_q;
+
+    reg  [      FLUSH_W-1:0] flush_mode_q;
+    reg                      flush_any_q;
+    reg                      flush_more_q;
+    reg                      flush_empty_q;
+    reg  [    AHS_SEQ_W-1:0] flush_last_q;
+    reg  [       FILL_W-1:0] flush_left_q;
+    reg  [       SCAN_W-1:0] scan_q;
+
+    reg  [    AHS_SEQ_W-1:0] skip_target_q;
+    reg  [    AHS_SEQ_W-1:0] skip_lead_q;
+    reg  [       SKIP_W-1:0] skip_pend_q;
+
+    reg  [        BANKS-1:0] probe_done_q;
+    reg  [        BANKS-1:0] probe_occ_q;
+    reg  [        BANKS-1:0] probe_ahead_q;
+    reg  [    AHS_SEQ_W-1:0] probe_newest_q   [0:BANKS-1];
+
+    reg  [    AHS_SEQ_W-1:0] cur_base_q;
+    reg  [  AHS_EPOCH_W-1:0] cur_epoch_q;
+    reg                      tail_match_q;
+
+    reg                      rd_busy_q;
+    reg  [        BANKS-1:0] rd_got_q;
+    reg  [        BANKS-1:0] rd_done_q;
+    reg  [BANKS*COUNT_W-1:0] rd_count_q;
+    reg  [        BANKS-1:0] rd_lost_q;
+    reg  [    AHS_SEQ_W-1:0] rd_seq_q;
+    reg  [    AHS_SEQ_W-1:0] rd_base_q;
+    reg  [    AHS_SEQ_W-1:0] rd_bucket_q;
+    reg  [  AHS_EPOCH_W-1:0] rd_epoch_q;
+    reg  [       SKIP_W-1:0] rd_skip_q;
+    reg                      desc_sent_q;
+
+    // ------------------------------------------------------------------------
+    // Conditions
+    // ------------------------------------------------------------------------
+    wire                     tok_ready_all;
+    wire                     tok_idle;
+    wire                     ring_full;
+    wire                     ring_empty;
+    wire                     tick_steady;
+    wire                     time_ok;
+    wire                     release_block;
+    wire                     barrier_seen;
+    wire                     discard;
+    wire [    AHS_SEQ_W-1:0] target_lead;
+    // The two fine bits fall off in the division by four
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [             31:0] ref_late;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [    AHS_SEQ_W-1:0] scan_lead;
+    wire [    AHS_SEQ_W-1:0] flush_lead;
+
+    // Observed by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                     flush_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    wire [    AHS_SEQ_W-1:0] start_fresh;
+    wire [    AHS_SEQ_W-1:0] start_seq;
+    wire                     start_moves;
+    wire                     epoch_young;
+    wire                     probe_all;
+    wire                     skip_ok;
+
+    assign tok_ready_all = &tok_ready;
+    assign tok_idle      = !tok_req_q;
+    assign ring_full     = (fill_q == FILL_FULL);
+    assign ring_empty    = (fill_q == {FILL_W{1'b0}});
+    assign tick_steady   = &tick_run_q;
+    assign time_ok       = time_valid_q && tick_steady;
+    assign release_block = release_q || release_cool_q;
+    assign barrier_seen  = (&mk_valid) && !link_in_reset && !release_block;
+    assign discard       = link_in_reset && (|mk_valid) && !bar_active_q && !release_block;
+    assign target_lead   = target_q - close_q;
+    assign scan_lead     = probe_newest_q[scan_q] - flush_last_q;
+    assign flush_lead    = flush_last_q - close_q;
+    assign flush_count   = (state_q == ST_FLUSH_COUNT);
+    assign probe_all     = &probe_done_q;
+    assign skip_ok       = !(|probe_occ_q) && !(|probe_ahead_q);
+
+    // Straight after a sort-domain reset C is loaded rather than compared. A
+    // close target less than one lateness past the epoch start is taken as
+    // the start itself, because R - L is then negative only by L.
+    assign start_moves   = (bar_cmd_q == AHS_CMD_RUN_START) && !running_q;
+    assign epoch_young   = &ref_late_q[AHS_SEQ_W-1:YOUNG_LSB];
+    assign start_fresh   = epoch_young ? base_q : target_q;
+    assign start_seq     = fresh_q ? start_fresh : (target_ahead_q ? target_q : close_q);
+
+    // ------------------------------------------------------------------------
+    // Tokens
+    // ------------------------------------------------------------------------
+    // Closes go out directly from the pointer, other tokens from the request
+    // register. A close is never wanted while a request is waiting.
+    wire time_close_want;
+    wire flush_close_want;
+    wire close_want;
+    wire close_fire;
+    wire req_fire;
+
+    assign time_close_want = (state_q == ST_RUN) && time_ok && target_ahead_q && !close_cool_q &&
+        !ring_full && tok_idle;
+
+    assign flush_close_want = (state_q == ST_FLUSH_CLOSE) && flush_more_q && !ring_full && tok_idle;
+    assign close_want = time_close_want || flush_close_want;
+    assign close_fire = close_want && tok_ready_all;
+    assign req_fire = tok_req_q && tok_ready_all;
+
+    assign tok_valid = close_fire || req_fire;
+    assign tok_kind = tok_req_q ? tok_kind_q : AHS_TOK_CLOSE;
+    assign tok_seq = tok_req_q ? tok_seq_q : close_q;
+
+    // ------------------------------------------------------------------------
+    // Pointer loads
+    // ------------------------------------------------------------------------
+    wire                 follow_on;
+    wire                 follow_now;
+    wire                 start_load;
+    wire                 skip_commit;
+    wire                 ring_load;
+    wire [AHS_SEQ_W-1:0] ring_load_seq;
+
+    assign follow_on     = (state_q == ST_IDLE) && !fresh_q && !offset_stale_q && tick_steady;
+    assign follow_now    = follow_on && target_ahead_q && !close_cool_q && ring_empty;
+    assign start_load    = (state_q == ST_LOAD) && tok_idle && start_moves;
+    assign skip_commit   = (state_q == ST_SKIP_DECIDE) && skip_ok;
+    assign ring_load     = follow_now || start_load || skip_commit;
+    assign ring_load_seq = skip_commit ? skip_target_q : start_seq;
+
+    // ------------------------------------------------------------------------
+    // Epoch starts
+    // ------------------------------------------------------------------------
+    // Each timestamp reset with closed buckets still unread queues its start
+    // number and epoch, and the read side takes them over as P reaches the
+    // start. An epoch that closed no bucket is overwritten in place. With
+    // EPOCH_DEPTH starts pending, a further timestamp reset waits for room.
+    wire [    ENTRY_W-1:0] fifo_head;
+    // Only the start number of the tail is compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [    ENTRY_W-1:0] fifo_tail;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire                   fifo_empty;
+    wire                   fifo_full;
+    wire [    ENTRY_W-1:0] epoch_entry;
+    wire                   epoch_direct;
+    wire                   epoch_replace;
+    wire                   epoch_room;
+    wire                   epoch_step;
+    wire                   epoch_push;
+    wire                   head_match;
+    wire                   rd_issue;
+    wire                   fifo_pop;
+    wire [AHS_EPOCH_W-1:0] epoch_next;
+
+    assign epoch_next    = epoch_q + 1'b1;
+    assign epoch_entry   = {epoch_next, close_q};
+    assign epoch_direct  = fifo_empty && ring_empty;
+    assign epoch_replace = !fifo_empty && tail_match_q;
+    assign epoch_room    = epoch_direct || epoch_replace || !fifo_full;
+    assign epoch_step    = (state_q == ST_EPOCH) && !close_cool_q && epoch_room;
+    assign epoch_push    = epoch_step && !epoch_direct && !epoch_replace;
+    assign head_match    = !fifo_empty && (fifo_head[AHS_SEQ_W-1:0] == read_q);
+    assign fifo_pop      = (rd_issue && head_match) || (ring_load && !fifo_empty);
+
+    ahs_epoch_fifo #(
+        .DEPTH(EPOCH_DEPTH),
+        .WIDTH(ENTRY_W)
+    ) u_epoch_fifo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .push   (epoch_push),
+        .replace(epoch_step && epoch_replace),
+        .data_in(epoch_entry),
+        .pop    (fifo_pop),
+        .head   (fifo_head),
+        .tail   (fifo_tail),
+        .empty  (fifo_empty),
+        .full   (fifo_full)
+    );
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            cur_base_q   <= {AHS_SEQ_W{1'b0}};
+            cur_epoch_q  <= {AHS_EPOCH_W{1'b0}};
+            tail_match_q <= 1'b0;
+        end else begin
+            tail_match_q <= (fifo_tail[AHS_SEQ_W-1:0] == close_q);
+
+            if (epoch_step && epoch_direct) begin
+                cur_base_q  <= close_q;
+                cur_epoch_q <= epoch_next;
+            end else if (fifo_pop) begin
+                cur_base_q  <= fifo_head[AHS_SEQ_W-1:0];
+                cur_epoch_q <= fifo_head[ENTRY_W-1:AHS_SEQ_W];
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Reference time and close target
+    // ------------------------------------------------------------------------
+    // One subtraction or addition per stage: R, R - L, CT, then CT against C.
+    // The arithmetic shift of R - L is its floor division by four.
+    assign ref_late = ref_q - {{(32 - AHS_LATE_W) {1'b0}}, cfg_lateness};
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            tick_run_q     <= {TICK_RUN_W{1'b0}};
+            ref_q          <= 32'd0;
+            time_valid_q   <= 1'b0;
+            ref_late_q     <= {AHS_SEQ_W{1'b0}};
+            target_q       <= {AHS_SEQ_W{1'b0}};
+            target_ahead_q <= 1'b0;
+        end else begin
+            tick_run_q     <= {tick_run_q[TICK_RUN_W-2:0], tick_valid};
+            ref_q          <= tick - offset_q;
+            time_valid_q   <= tick_valid && !jump_seen_q && !tick_jump;
+            ref_late_q     <= ref_late[31:2];
+            target_q       <= base_q + ref_late_q;
+            target_ahead_q <= !target_lead[AHS_SEQ_W-1] && (target_lead != {AHS_SEQ_W{1'b0}});
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Close and read pointers
+    // ------------------------------------------------------------------------
+    wire [BANKS-1:0] rd_done_all;
+    wire [BANKS-1:0] bank_closed;
+    wire             rd_finish;
+    wire [ SKIP_W:0] skip_sum;
+
+    assign rd_done_all = rd_done_q | rd_done;
+    assign rd_finish   = rd_busy_q && (&rd_done_all);
+    assign skip_sum    = {1'b0, skip_pend_q} + {{(SKIP_W + 1 - AHS_SEQ_W) {1'b0}}, skip_lead_q};
+
+    genvar g;
+    generate
+        for (g = 0; g < BANKS; g = g + 1) begin : g_closed
+            assign bank_closed[g] = (pend_q[g] < fill_q);
+        end
+    endgenerate
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            close_q      <= {AHS_SEQ_W{1'b0}};
+            read_q       <= {AHS_SEQ_W{1'b0}};
+            window_end_q <= RING_SPAN;
+            fill_q       <= {FILL_W{1'b0}};
+            close_cool_q <= 1'b0;
+            for (b = 0; b < BANKS; b = b + 1) begin
+                pend_q[b] <= {FILL_W{1'b0}};
+            end
+        end else begin
+            close_cool_q <= close_fire || ring_load;
+            window_end_q <= read_q + RING_SPAN;
+
+            if (ring_load) begin
+                close_q <= ring_load_seq;
+                read_q  <= ring_load_seq;
+            end else begin
+                if (close_fire) begin
+                    close_q <= close_q + 1'b1;
+                end
+                if (rd_finish) begin
+                    read_q <= read_q + 1'b1;
+                end
+            end
+
+            if (ring_load) begin
+                fill_q <= {FILL_W{1'b0}};
+            end else if (close_fire && !rd_finish) begin
+                fill_q <= fill_q + 1'b1;
+            end else if (rd_finish && !close_fire) begin
+                fill_q <= fill_q - 1'b1;
+            end
+
+            // Closes each store has not yet reported
+            for (b = 0; b < BANKS; b = b + 1) begin
+                if (close_fire && !close_valid[b]) begin
+                    pend_q[b] <= pend_q[b] + 1'b1;
+                end else if (close_valid[b] && !close_fire) begin
+                    pend_q[b] <= pend_q[b] - 1'b1;
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Read commands and descriptors
+    // ------------------------------------------------------------------------
+    // Bucket P has closed in a store once that store has fewer unreported
+    // closes than there are closed, unread buckets.
+    assign rd_issue = !rd_busy_q && !ring_empty && (&bank_closed) && desc_sent_q && desc_ready &&
+                      (&rd_cmd_ready);
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rd_busy_q   <= 1'b0;
+            rd_got_q    <= {BANKS{1'b0}};
+            rd_done_q   <= {BANKS{1'b0}};
+            rd_count_q  <= {BANKS * COUNT_W{1'b0}};
+            rd_lost_q   <= {BANKS{1'b0}};
+            rd_seq_q    <= {AHS_SEQ_W{1'b0}};
+            rd_base_q   <= {AHS_SEQ_W{1'b0}};
+            rd_bucket_q <= {AHS_SEQ_W{1'b0}};
+            rd_epoch_q  <= {AHS_EPOCH_W{1'b0}};
+            rd_skip_q   <= {SKIP_W{1'b0}};
+            skip_pend_q <= {SKIP_W{1'b0}};
+            desc_sent_q <= 1'b1;
+        end else begin
+            rd_bucket_q <= rd_seq_q - rd_base_q;
+
+            if (rd_issue) begin
+                rd_busy_q   <= 1'b1;
+                rd_got_q    <= {BANKS{1'b0}};
+                rd_done_q   <= {BANKS{1'b0}};
+                rd_seq_q    <= read_q;
+                rd_base_q   <= head_match ? fifo_head[AHS_SEQ_W-1:0] : cur_base_q;
+                rd_epoch_q  <= head_match ? fifo_head[ENTRY_W-1:AHS_SEQ_W] : cur_epoch_q;
+                rd_skip_q   <= skip_pend_q;
+                skip_pend_q <= {SKIP_W{1'b0}};
+                desc_sent_q <= 1'b0;
+            end else begin
+                if (rd_finish) begin
+                    rd_busy_q <= 1'b0;
+                end
+
+                for (b = 0; b < BANKS; b = b + 1) begin
+                    if (rd_busy_q && rd_count_valid[b] && !rd_got_q[b]) begin
+                        rd_got_q[b]                    <= 1'b1;
+                        rd_count_q[b*COUNT_W+:COUNT_W] <= rd_count[b*COUNT_W+:COUNT_W];
+                        rd_lost_q[b]                   <= rd_lost[b];
+                    end
+                    if (rd_busy_q && rd_done[b]) begin
+                        rd_done_q[b] <= 1'b1;
+                    end
+                end
+
+                if (desc_valid && desc_ready) begin
+                    desc_sent_q <= 1'b1;
+                end
+
+                // Skipped buckets are reported in the next descriptor
+                if (skip_commit) begin
+                    skip_pend_q <= skip_sum[SKIP_W] ? {SKIP_W{1'b1}} : skip_sum[SKIP_W-1:0];
+                end
+            end
+        end
+    end
+
+    assign rd_cmd_valid = rd_issue;
+    assign rd_cmd_seq   = read_q;
+
+    assign desc_valid   = !desc_sent_q && (&rd_got_q);
+    assign desc_seq     = rd_seq_q;
+    assign desc_bucket  = rd_bucket_q;
+    assign desc_epoch   = rd_epoch_q;
+    assign desc_skipped = rd_skip_q;
+    assign desc_count   = rd_count_q;
+    assign desc_lost    = |rd_lost_q;
+
+    // ------------------------------------------------------------------------
+    // Probe results
+    // ------------------------------------------------------------------------
+    wire probe_clear;
+
+    assign probe_clear = tok_idle && ((state_q == ST_SKIP_LOAD) || (state_q == ST_FLUSH_PROBE));
+
+    generate
+        for (g = 0; g < BANKS; g = g + 1) begin : g_probe
+            wire [AHS_SEQ_W-1:0] newest_lead;
+
+            assign newest_lead = newest_seq[g*AHS_SEQ_W+:AHS_SEQ_W] - close_q;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    probe_done_q[g]   <= 1'b0;
+                    probe_occ_q[g]    <= 1'b0;
+                    probe_ahead_q[g]  <= 1'b0;
+                    probe_newest_q[g] <= {AHS_SEQ_W{1'b0}};
+                end else if (probe_clear) begin
+                    probe_done_q[g]  <= 1'b0;
+                    probe_occ_q[g]   <= 1'b0;
+                    probe_ahead_q[g] <= 1'b0;
+                end else if (probe_valid[g] && !probe_done_q[g]) begin
+                    probe_done_q[g]   <= 1'b1;
+                    probe_occ_q[g]    <= occupied[g];
+                    probe_ahead_q[g]  <= newest_valid[g] && !newest_lead[AHS_SEQ_W-1];
+                    probe_newest_q[g] <= newest_seq[g*AHS_SEQ_W+:AHS_SEQ_W];
+                end
+            end
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Control
+    // ------------------------------------------------------------------------
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            state_q          <= ST_IDLE;
+            running_q        <= 1'b0;
+            fresh_q          <= 1'b1;
+            lr_pending_q     <= 1'b0;
+            offset_q         <= 32'd0;
+            offset_stale_q   <= 1'b0;
+            jump_seen_q      <= 1'b0;
+            base_q           <= {AHS_SEQ_W{1'b0}};
+            epoch_q          <= {AHS_EPOCH_W{1'b0}};
+            tok_req_q        <= 1'b0;
+            tok_kind_q       <= AHS_TOK_LOAD;
+            tok_seq_q        <= {AHS_SEQ_W{1'b0}};
+            bar_cmd_q        <= AHS_CMD_NONE;
+            bar_offset_q     <= 32'd0;
+            bar_active_q     <= 1'b0;
+            bar_link_reset_q <= 1'b0;
+            release_q        <= 1'b0;
+            release_cool_q   <= 1'b0;
+            settle_q         <= {SETTLE_W{1'b0}};
+            flush_mode_q     <= FLUSH_TS;
+            flush_any_q      <= 1'b0;
+            flush_more_q     <= 1'b0;
+            flush_empty_q    <= 1'b0;
+            flush_last_q     <= {AHS_SEQ_W{1'b0}};
+            flush_left_q     <= {FILL_W{1'b0}};
+            scan_q           <= {SCAN_W{1'b0}};
+            skip_target_q    <= {AHS_SEQ_W{1'b0}};
+            skip_lead_q      <= {AHS_SEQ_W{1'b0}};
+        end else begin
+            release_q      <= discard;
+            release_cool_q <= release_q;
+
+            if (req_fire) begin
+                tok_req_q <= 1'b0;
+            end
+
+            if (tick_jump) begin
+                jump_seen_q <= 1'b1;
+            end
+
+            if (link_in_reset) begin
+                lr_pending_q   <= 1'b1;
+                offset_stale_q <= 1'b1;
+                if (bar_active_q) begin
+                    bar_link_reset_q <= 1'b1;
+                end
+            end
+
+            case (state_q)
+
+                // Idle and running
+                ST_IDLE: begin
+                    lr_pending_q <= 1'b0;
+                    if (barrier_seen && tok_idle) begin
+                        bar_cmd_q        <= mk_cmd[AHS_CMD_W-1:0];
+                        bar_offset_q     <= mk_offset[31:0];
+                        bar_active_q     <= 1'b1;
+                        bar_link_reset_q <= 1'b0;
+                        state_q          <= barrier_state(mk_cmd[AHS_CMD_W-1:0]);
+                        flush_mode_q     <= barrier_flush(mk_cmd[AHS_CMD_W-1:0]);
+                    end
+                end
+
+                ST_RUN: begin
+                    if (lr_pending_q) begin
+                        lr_pending_q <= 1'b0;
+                        flush_mode_q <= FLUSH_LINK;
+                        state_q      <= ST_FLUSH_PROBE;
+                    end else if (barrier_seen && tok_idle) begin
+                        bar_cmd_q        <= mk_cmd[AHS_CMD_W-1:0];
+                        bar_offset_q     <= mk_offset[31:0];
+                        bar_active_q     <= 1'b1;
+                        bar_link_reset_q <= 1'b0;
+                        state_q          <= barrier_state(mk_cmd[AHS_CMD_W-1:0]);
+                        flush_mode_q     <= barrier_flush(mk_cmd[AHS_CMD_W-1:0]);
+                    end else if (ring_full && time_ok && target_ahead_q && !close_cool_q) begin
+                        state_q <= ST_SKIP_WAIT;
+                    end
+                end
+
+                // Full ring and skip. The routers take the new close pointer
+                // before the probe, so a hit that races the probe is either
+                // seen by it or dropped as late, and never stranded below C.
+                ST_SKIP_WAIT: begin
+                    if (lr_pending_q || barrier_seen || !time_ok) begin
+                        state_q <= ST_RUN;
+                    end else if (ring_empty) begin
+                        skip_target_q <= target_q;
+                        skip_lead_q   <= target_lead;
+                        state_q       <= ST_SKIP_CHECK;
+                    end
+                end
+
+                ST_SKIP_CHECK: begin
+                    if (skip_lead_q[AHS_SEQ_W-1] || (skip_lead_q == {AHS_SEQ_W{1'b0}})) begin
+                        state_q <= ST_RUN;
+                    end else if (tok_idle) begin
+                        tok_req_q  <= 1'b1;
+                        tok_kind_q <= AHS_TOK_LOAD;
+                        tok_seq_q  <= skip_target_q;
+                        state_q    <= ST_SKIP_LOAD;
+                    end
+                end
+
+                ST_SKIP_LOAD: begin
+                    if (tok_idle) begin
+                        tok_req_q  <= 1'b1;
+                        tok_kind_q <= AHS_TOK_PROBE;
+                        state_q    <= ST_SKIP_RESULT;
+                    end
+                end
+
+                ST_SKIP_RESULT: begin
+                    if (tok_idle && probe_all) begin
+                        state_q <= ST_SKIP_DECIDE;
+                    end
+                end
+
+                ST_SKIP_DECIDE: begin
+                    if (skip_ok) begin
+                        state_q <= ST_RUN;
+                    end else begin
+                        tok_req_q  <= 1'b1;
+                        tok_kind_q <= AHS_TOK_LOAD;
+                        tok_seq_q  <= close_q;
+                        state_q    <= ST_SKIP_UNDO;
+                    end
+                end
+
+                ST_SKIP_UNDO: begin
+                    if (tok_idle) begin
+                        state_q <= ST_RUN;
+                    end
+                end
+
+                // Flush
+                ST_FLUSH_PROBE: begin
+                    if (tok_idle) begin
+                        tok_req_q     <= 1'b1;
+                        tok_kind_q    <= AHS_TOK_PROBE;
+                        flush_empty_q <= ring_empty;
+                        state_q       <= ST_FLUSH_RESULT;
+                    end
+                end
+
+                ST_FLUSH_RESULT: begin
+                    if (tok_idle && probe_all) begin
+                        flush_any_q <= 1'b0;
+                        scan_q      <= {SCAN_W{1'b0}};
+                        if (|probe_ahead_q) begin
+                            state_q <= ST_FLUSH_SCAN;
+                        end else if (flush_mode_q == FLUSH_TS) begin
+                            state_q <= ST_EPOCH;
+                        end else if (flush_empty_q) begin
+                            if (flush_mode_q == FLUSH_DRAIN) begin
+                                state_q <= ST_RELEASE;
+                            end else begin
+                                running_q <= 1'b0;
+                                state_q   <= ST_IDLE;
+                            end
+                        end else begin
+                            state_q <= ST_FLUSH_EMPTY;
+                        end
+                    end
+                end
+
+                ST_FLUSH_SCAN: begin
+                    if (probe_ahead_q[scan_q] && (!flush_any_q || !scan_lead[AHS_SEQ_W-1])) begin
+                        flush_last_q <= probe_newest_q[scan_q];
+                        flush_any_q  <= 1'b1;
+                    end
+                    scan_q <= scan_q + 1'b1;
+                    if (scan_q == SCAN_LAST) begin
+                        state_q <= ST_FLUSH_COUNT;
+                    end
+                end
+
+                // A flush never reaches past the ring, so the clamp only
+                // bounds the counter
+                ST_FLUSH_COUNT: begin
+                    if (flush_lead[AHS_SEQ_W-1:FILL_W-1] != {(AHS_SEQ_W - FILL_W + 1) {1'b0}}) begin
+                        flush_left_q <= FLUSH_MAX;
+                    end else begin
+                        flush_left_q <= flush_lead[FILL_W-1:0];
+                    end
+                    flush_more_q <= 1'b1;
+                    state_q      <= ST_FLUSH_CLOSE;
+                end
+
+                ST_FLUSH_CLOSE: begin
+                    if (close_fire) begin
+                        if (flush_left_q == {FILL_W{1'b0}}) begin
+                            flush_more_q <= 1'b0;
+                        end else begin
+                            flush_left_q <= flush_left_q - 1'b1;
+                        end
+                    end
+                    if (!flush_more_q) begin
+                        state_q <= (flush_mode_q == FLUSH_TS) ? ST_EPOCH : ST_FLUSH_EMPTY;
+                    end
+                end
+
+                ST_FLUSH_EMPTY: begin
+                    if (ring_empty && !rd_busy_q) begin
+                        state_q <= ST_FLUSH_PROBE;
+                    end
+                end
+
+                // New epoch after a timestamp reset. C is then the start of
+                // the epoch, so a later RUN_START compares against it.
+                ST_EPOCH: begin
+                    if (epoch_step) begin
+                        base_q         <= close_q;
+                        epoch_q        <= epoch_next;
+                        offset_q       <= bar_offset_q;
+                        offset_stale_q <= 1'b0;
+                        fresh_q        <= 1'b0;
+                        settle_q       <= {SETTLE_W{1'b0}};
+                        state_q        <= ST_SETTLE;
+                    end
+                end
+
+                // Run start
+                ST_ADOPT: begin
+                    offset_q       <= bar_offset_q;
+                    offset_stale_q <= 1'b0;
+                    jump_seen_q    <= tick_jump;
+                    settle_q       <= {SETTLE_W{1'b0}};
+                    state_q        <= ST_SETTLE;
+                end
+
+                // New offset and base reach the close target
+                ST_SETTLE: begin
+                    if (settle_q != SETTLE_CYCLES) begin
+                        settle_q <= settle_q + 1'b1;
+                    end else if (tick_steady || (bar_cmd_q != AHS_CMD_RUN_START)) begin
+                        state_q <= ST_LOAD;
+                    end
+                end
+
+                ST_LOAD: begin
+                    if (tok_idle) begin
+                        tok_req_q  <= 1'b1;
+                        tok_kind_q <= AHS_TOK_LOAD;
+                        tok_seq_q  <= start_moves ? start_seq : close_q;
+                        if (start_moves) begin
+                            fresh_q <= 1'b0;
+                        end
+                        state_q <= ST_RELEASE;
+                    end
+                end
+
+                // Broadcasts are settled once the load has gone out and C
+                // has been stable for a cycle
+                ST_RELEASE: begin
+                    if (tok_idle && !close_cool_q) begin
+                        release_q    <= 1'b1;
+                        bar_active_q <= 1'b0;
+                        if (bar_cmd_q == AHS_CMD_RUN_START) begin
+                            running_q <= 1'b1;
+                            state_q   <= ST_RUN;
+                        end else if (bar_cmd_q == AHS_CMD_DRAIN) begin
+                            running_q <= 1'b0;
+                            state_q   <= ST_IDLE;
+                        end else begin
+                            state_q <= running_q ? ST_RUN : ST_IDLE;
+                        end
+                    end
+                end
+
+                default: begin
+                    state_q <= ST_IDLE;
+                end
+            endcase
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Barrier completion toggle
+    // ------------------------------------------------------------------------
+    // Crossing state: cleared with the other half of the toggle pair, never
+    // by the sort-domain reset alone. A barrier that met a link-domain reset
+    // completes without an edge, because that reset cancelled its command.
+    wire toggle_now;
+
+    assign toggle_now = (state_q == ST_RELEASE) && tok_idle && !close_cool_q &&
+                        (bar_cmd_q != AHS_CMD_NONE) && !bar_link_reset_q && !link_in_reset;
+
+    always @(posedge clk) begin
+        if (xing_clear) begin
+            toggle_q <= 1'b0;
+        end else if (toggle_now) begin
+            toggle_q <= !toggle_q;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Outputs
+    // ------------------------------------------------------------------------
+    assign ref_time       = ref_q;
+    assign time_valid     = time_valid_q;
+    assign seq_base       = base_q;
+    assign close_seq      = close_q;
+    assign read_seq       = read_q;
+    assign window_end     = window_end_q;
+    assign mk_release     = release_q;
+    assign barrier_toggle = toggle_q;
+    assign running        = running_q;
+    assign flushing       = (state_q >= ST_FLUSH_PROBE) && (state_q <= ST_FLUSH_EMPTY);
+    assign barrier_busy   = bar_active_q;
+    assign epoch          = epoch_q;
+
+    // ------------------------------------------------------------------------
+    // Barrier dispatch
+    // ------------------------------------------------------------------------
+    function [STATE_W-1:0] barrier_state;
+        input [AHS_CMD_W-1:0] cmd;
+        begin
+            case (cmd)
+                AHS_CMD_RUN_START: barrier_state = ST_ADOPT;
+                AHS_CMD_TS_RESET:  barrier_state = ST_FLUSH_PROBE;
+                AHS_CMD_DRAIN:     barrier_state = ST_FLUSH_PROBE;
+                default:           barrier_state = ST_RELEASE;
+            endcase
+        end
+    endfunction
+
+    function [FLUSH_W-1:0] barrier_flush;
+        input [AHS_CMD_W-1:0] cmd;
+        begin
+            barrier_flush = (cmd == AHS_CMD_DRAIN) ? FLUSH_DRAIN : FLUSH_TS;
+        end
+    endfunction
+
 endmodule
