@@ -1,0 +1,144 @@
+// ============================================================================
+// ahs_ctrl_status_chk.sv : APB slave and bridge request checks
+// ============================================================================
+// The assertions sample rst_n in disable iff while the unit resets on it
+// asynchronously; both uses are intended.
+/* verilator lint_off SYNCASYNCNET */
+module ahs_ctrl_status_chk #(
+    parameter LINKS = 12
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        xing_hold,
+    input wire        xing_clear,
+    input wire        link_in_reset,
+    input wire        apb_psel,
+    input wire        apb_penable,
+    input wire        apb_pwrite,
+    input wire [11:2] apb_paddr,
+    input wire        apb_pready,
+    input wire        apb_pslverr,
+    input wire [31:0] apb_prdata,
+    input wire        br_req_toggle,
+    input wire        br_write,
+    input wire [11:0] br_addr,
+    input wire [31:0] br_wdata,
+    input wire [ 3:0] br_strb,
+    input wire        br_idle,
+    input wire [ 1:0] ap_state
+);
+
+    // A setup phase counts only when sampled out of reset.
+    wire setup_phase = rst_n && apb_psel && !apb_penable;
+    wire access_phase = apb_psel && apb_penable;
+
+    // Link-domain addresses go through the bridge; the rest answer locally.
+    wire link_addr = (apb_paddr[11:8] == 4'h1) ||
+        ((apb_paddr[11:10] == 2'b10) && (apb_paddr[5:2] <= 4'd8) && (apb_paddr[9:6] < LINKS));
+
+    // ------------------------------------------------------------------------
+    // APB responses
+    // ------------------------------------------------------------------------
+    a_pready_reset :
+    assert property (@(posedge clk) !rst_n |-> !apb_pready)
+    else $error("PREADY while in reset");
+
+    a_pready_access :
+    assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> access_phase)
+    else $error("PREADY outside the access phase");
+
+    a_pslverr_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready)
+    else $error("PSLVERR without PREADY");
+
+    a_pready_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready)
+    else $error("PREADY held past the end of a transfer");
+
+    a_read_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        setup_phase && !apb_pwrite ##1 access_phase |-> !apb_pready || apb_pslverr)
+    else $error("read answered OKAY without a wait state");
+
+    a_sort_read_one_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        setup_phase && !apb_pwrite && !link_addr ##1 access_phase |-> !apb_pready ##1 apb_pready)
+    else $error("sort-domain read does not take exactly one wait state");
+
+    a_sort_write_no_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        setup_phase && apb_pwrite && !link_addr ##1 access_phase |-> apb_pready)
+    else $error("sort-domain write not answered in the first access cycle");
+
+    a_link_blocked_error :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        setup_phase && link_addr && (link_in_reset || xing_hold) ##1 access_phase |->
+            apb_pready && apb_pslverr)
+    else $error("link access during a link reset not refused at once");
+
+    a_error_read_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        apb_pready && apb_pslverr && !apb_pwrite |-> (apb_prdata == 32'd0))
+    else $error("failed read returned data");
+
+    // ------------------------------------------------------------------------
+    // Bridge request
+    // ------------------------------------------------------------------------
+    a_br_one_request :
+    assert property (@(posedge clk) disable iff (!rst_n || xing_clear) !br_idle && $past(
+        !br_idle
+    ) |-> $stable(
+        br_req_toggle
+    ))
+    else $error("second bridge request while one is outstanding");
+
+    a_br_fields_held :
+    assert property (@(posedge clk) disable iff (!rst_n || xing_hold) !br_idle && $past(
+        !br_idle
+    ) |-> $stable(
+        br_write
+    ) && $stable(
+        br_addr
+    ) && $stable(
+        br_wdata
+    ) && $stable(
+        br_strb
+    ))
+    else $error("bridge request fields changed while outstanding");
+
+    a_br_no_launch_blocked :
+    assert property (@(posedge clk) disable iff (!rst_n || xing_clear)
+        (link_in_reset || xing_hold) |=> $stable(
+        br_req_toggle
+    ))
+    else $error("bridge request launched while the link domain is in reset");
+
+    a_state_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ap_state))
+    else $error("APB state unknown");
+
+endmodule
+
+bind ahs_ctrl_status ahs_ctrl_status_chk #(
+    .LINKS(LINKS)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .xing_hold    (xing_hold),
+    .xing_clear   (xing_clear),
+    .link_in_reset(link_in_reset),
+    .apb_psel     (apb_psel),
+    .apb_penable  (apb_penable),
+    .apb_pwrite   (apb_pwrite),
+    .apb_paddr    (apb_paddr[11:2]),
+    .apb_pready   (apb_pready),
+    .apb_pslverr  (apb_pslverr),
+    .apb_prdata   (apb_prdata),
+    .br_req_toggle(br_req_toggle),
+    .br_write     (br_write),
+    .br_addr      (br_addr),
+    .br_wdata     (br_wdata),
+    .br_strb      (br_strb),
+    .br_idle      (br_idle),
+    .ap_state     (ap_state)
+);
