@@ -14,6 +14,7 @@ MACRO_MODEL := dv/models/fakeram7_2048x39.v
 TB_F        := dv/tb/tb.f
 SEED        ?= 1
 JOBS        ?= $(shell nproc)
+SHELL       := /bin/bash
 
 # Top-level tests, run in both simulators
 TESTS       := smoke uc1 uc1_bp latency long_bp run_ctrl uc2 faults \
@@ -66,12 +67,22 @@ test-top: $(BUILD)/sim/all.f $(BUILD)/sim/verilator/Vtb_top
 	  SIM_CMD="$(call sim_cmd,$(BUILD)/sim/all.f,tb_top)" \
 	  VERILATED=$(BUILD)/sim/verilator/Vtb_top bash dv/regress.sh $(TESTS)
 
+UNITS := cdc:dv/unit/cdc/tb_cdc.f:tb_cdc store:dv/unit/store/store.f:tb_store
+
 test-unit:
 	@mkdir -p $(BUILD)/unit
-	$(call sim_run,dv/unit/cdc/tb_cdc.f,tb_cdc,$(SEED),,$(BUILD)/unit/cdc.log); tail -3 $(BUILD)/unit/cdc.log; \
-	  grep -q '^[0-9]* passed, 0 failed' $(BUILD)/unit/cdc.log
-	$(call sim_run,dv/unit/store/store.f,tb_store,$(SEED),,$(BUILD)/unit/store.log); tail -3 $(BUILD)/unit/store.log; \
-	  grep -q '^[0-9]* passed, 0 failed' $(BUILD)/unit/store.log
+	@status=0; for unit in $(UNITS); do \
+	  IFS=: read -r name list top <<< "$$unit"; \
+	  log=$(BUILD)/unit/$$name.sim.log; \
+	  $(call sim_run,$$list,$$top,$(SEED),,$$log); \
+	  if grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS $$name sim"; \
+	  else echo "FAIL $$name sim ($$log)"; status=1; fi; \
+	  log=$(BUILD)/unit/$$name.verilator.log; \
+	  $(VERILATOR_SIM) -f $$list --top-module $$top --Mdir $(BUILD)/unit/$$name -o V$$top > $$log 2>&1 && \
+	    $(BUILD)/unit/$$name/V$$top +SEED=$(SEED) >> $$log 2>&1; \
+	  if grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS $$name verilator"; \
+	  else echo "FAIL $$name verilator ($$log)"; status=1; fi; \
+	done; exit $$status
 
 # ----------------------------------------------------------------------------
 # Synthesis of the default build at ASAP7
@@ -79,7 +90,13 @@ test-unit:
 synth:
 	@mkdir -p $(BUILD)/synth
 	$(call synth_run,$(BUILD)/synth,$(BUILD)/synth/synth.log) || (tail -40 $(BUILD)/synth/synth.log; exit 1)
-	@cat $(BUILD)/synth/summary.txt
+	@for clock in sort_clk link_clk; do \
+	  slack=$$(grep -m1 -Eo '^ *-?[0-9.]+ +slack' $(BUILD)/synth/setup_$$clock.rpt | awk '{print $$1}'); \
+	  [ -n "$$slack" ] || { echo "synth: no slack found for $$clock"; exit 1; }; \
+	  echo "worst setup slack $$clock: $$slack ps"; \
+	done
+	@grep -m1 -E '^ +[0-9]+ +[0-9.]+ cells' $(BUILD)/synth/cells.rpt | awk '{print "cells:", $$1, "area:", $$2}'
+	@grep -Eo '[0-9]+ cells, [0-9]+ of them registers' $(BUILD)/synth/synth.log | tail -1
 
 clean:
 	rm -rf $(BUILD)
