@@ -14,8 +14,12 @@ sim_run = $(SIMULATOR) sim --timescale 1ps/1ps -f $(1) --top $(2) --seed $(3) $(
 # command prefix for the regression script, which appends the seed
 sim_cmd = $(SIMULATOR) sim --timescale 1ps/1ps -f $(1) --top $(2) --seed
 
-# random start state of the design under test
-sim_random_state = --two-state=random:$(1) --two-state-module $(2)
+# compile only, for telling a build error from a failing run
+sim_elab = $(SIMULATOR) elab --timescale 1ps/1ps -f $(1) --top $(2) > $(3) 2>&1
+
+# the same, from a random start state of module $(3) drawn with seed $(4)
+sim_cmd_random = $(SIMULATOR) sim --timescale 1ps/1ps -f $(1) --top $(2) \
+                 --two-state=random:$(4) --two-state-module $(3) --seed
 
 # ----------------------------------------------------------------------------
 # Elaboration check: no latch, loop, undriven or multiply driven net
