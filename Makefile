@@ -16,9 +16,19 @@ SEED        ?= 1
 JOBS        ?= $(shell nproc)
 SHELL       := /bin/bash
 
+# Parameter end builds and the small build of the formal proofs
+END_BUILDS  := LINKS=4 LINKS=16 BUCKETS=64 BUCKETS=512 SLOTS=16 SLOTS=64
+FORMAL_BUILD := LINKS=2,BANKS=2,BUCKETS=8,SLOTS=4
+BUILDS      := default $(END_BUILDS) $(FORMAL_BUILD)
+params      = $(if $(filter default,$(1)),,$(addprefix -G,$(subst $(comma), ,$(1))))
+comma       := ,
+
 # Top-level tests, run in both simulators
 TESTS       := smoke uc1 uc1_bp latency long_bp run_ctrl uc2 faults \
                reset_sort reset_link corners alias regs
+
+# Tests run again from a random start state of the design
+RANDOM_TESTS := smoke uc1 run_ctrl reset_sort reset_link
 
 # Failing tests kept in the suite; each one is listed in the README
 KNOWN_FAIL  :=
@@ -28,7 +38,7 @@ KNOWN_FAIL  :=
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                  --timescale 1ps/1ps --x-assign unique --x-initial unique -fno-inline -CFLAGS -O0 -j $(JOBS)
 
-.PHONY: all lint test test-unit test-top elab synth clean
+.PHONY: all lint params-of test test-unit test-top test-random test-ends elab synth mutants mutant-test clean
 
 all: lint test elab
 
@@ -36,23 +46,34 @@ all: lint test elab
 # Lint: every shipped build
 # ----------------------------------------------------------------------------
 lint:
-	verilator --lint-only -Wall $(WAIVERS) -f $(RTL_F) $(MACRO_PORTS) --top-module $(TOP)
-	slang -Irtl/include $(filter-out +incdir%,$(shell cat $(RTL_F))) $(MACRO_PORTS) \
-	      --top $(TOP) -Werror=default
+	@for build in $(BUILDS); do \
+	  echo "lint: $$build"; \
+	  verilator --lint-only -Wall $(WAIVERS) -f $(RTL_F) $(MACRO_PORTS) --top-module $(TOP) \
+	    $$(make -s --no-print-directory params-of BUILD_NAME=$$build) || exit 1; \
+	  slang -Irtl/include $(filter-out +incdir%,$(shell cat $(RTL_F))) $(MACRO_PORTS) \
+	    --top $(TOP) -Werror=default -q $$(make -s --no-print-directory params-of BUILD_NAME=$$build) || exit 1; \
+	done
 	@echo "lint: passed"
+
+params-of:
+	@echo $(call params,$(BUILD_NAME))
 
 # ----------------------------------------------------------------------------
 # Elaboration check: no latch, loop, undriven or multiply driven net
 # ----------------------------------------------------------------------------
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(call elab_run,$(TOP),$(RTL_F),$(BUILD)/elab/elab.log) || (cat $(BUILD)/elab/elab.log; exit 1)
+	@for build in $(BUILDS); do \
+	  log=$(BUILD)/elab/$$(tr ',=' '__' <<< $$build).log; \
+	  $(call elab_run,$(TOP),$(RTL_F) $$(make -s --no-print-directory params-of BUILD_NAME=$$build),$$log) \
+	    && echo "elab: $$build" || { cat $$log; exit 1; }; \
+	done
 	@echo "elab: passed"
 
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: test-unit test-top
+test: test-unit test-top test-random test-ends
 
 $(BUILD)/sim/all.f: $(RTL_F) $(TB_F) $(SVA)
 	@mkdir -p $(@D)
@@ -69,6 +90,23 @@ test-top: $(BUILD)/sim/all.f $(BUILD)/sim/verilator/Vtb_top
 
 UNITS := cdc:dv/unit/cdc/tb_cdc.f:tb_cdc store:dv/unit/store/store.f:tb_store
 
+test-random: $(BUILD)/sim/all.f $(BUILD)/sim/verilator/Vtb_top
+	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(KNOWN_FAIL)" TAG=.rand \
+	  SIM_CMD="$(call sim_cmd_random,$(BUILD)/sim/all.f,tb_top,ahs_top,$(SEED))" \
+	  VERILATED=$(BUILD)/sim/verilator/Vtb_top \
+	  VERILATED_ARGS="+verilator+rand+reset+2 +verilator+seed+$(SEED)" \
+	  bash dv/regress.sh $(RANDOM_TESTS)
+
+# Use case 1 at every end build, in the four-state simulator
+test-ends: $(BUILD)/sim/all.f
+	@mkdir -p $(BUILD)/ends; status=0; \
+	for build in $(END_BUILDS); do \
+	  log=$(BUILD)/ends/uc1.$$build.log; \
+	  $(call sim_run,$(BUILD)/sim/all.f,tb_top,$(SEED),-G$$build +TEST=uc1 +SEED=$(SEED),$$log); \
+	  if grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS uc1 $$build"; \
+	  else echo "FAIL uc1 $$build ($$log)"; status=1; fi; \
+	done; exit $$status
+
 test-unit:
 	@mkdir -p $(BUILD)/unit
 	@status=0; for unit in $(UNITS); do \
@@ -83,6 +121,25 @@ test-unit:
 	  if grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS $$name verilator"; \
 	  else echo "FAIL $$name verilator ($$log)"; status=1; fi; \
 	done; exit $$status
+
+# ----------------------------------------------------------------------------
+# Mutants: deliberate test bugs in copies of rtl/, table in dv/mutants
+# ----------------------------------------------------------------------------
+mutants:
+	bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANTS)
+
+# One mutant's test in the simulator; run.sh calls it inside the copy
+mutant-test: $(BUILD)/sim/all.f
+	@case "$(MUTANT_TEST)" in \
+	  unit:*) name=$${MUTANT_TEST#unit:}; \
+	          entry=$$(tr ' ' '\n' <<< "$(UNITS)" | grep "^$$name:"); \
+	          IFS=: read -r name list top <<< "$$entry";; \
+	  *)      list=$(BUILD)/sim/all.f; top=tb_top;; \
+	esac; \
+	$(call sim_elab,$$list,$$top,$(BUILD)/mutant.elab.log) || { echo MUTANT-BUILD-ERROR; exit 1; }; \
+	$(call sim_run,$$list,$$top,$(SEED),+TEST=$(MUTANT_TEST) +SEED=$(SEED),$(BUILD)/mutant.log); status=$$?; \
+	tail -2 $(BUILD)/mutant.log; \
+	[ $$status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' $(BUILD)/mutant.log
 
 # ----------------------------------------------------------------------------
 # Synthesis of the default build at ASAP7

@@ -3,28 +3,31 @@
 # regress.sh : top-level tests in both simulators
 # ============================================================================
 # Arguments are test names. BUILD, SEED, JOBS, SIM_CMD, VERILATED and
-# KNOWN_FAIL come from the Makefile. A run passes only when it exits 0 and its
+# KNOWN_FAIL come from the Makefile, and TAG and VERILATED_ARGS name and set up
+# the random-start variant. A run passes only when it exits 0 and its
 # log ends with a summary line reporting zero failed checks.
 set -u
 out="$BUILD/sim/logs"
 mkdir -p "$out"
 
 run_one() {
-    local test=$1 sim=$2 log="$out/$1.$2.log" status
+    local test=$1 sim=$2 log="$out/$1.$2$TAG.log" status
     if [ "$sim" = verilator ]; then
-        "$VERILATED" +TEST="$test" +SEED="$SEED" > "$log" 2>&1
+        "$VERILATED" $VERILATED_ARGS +TEST="$test" +SEED="$SEED" > "$log" 2>&1
     else
         $SIM_CMD "$SEED" +TEST="$test" +SEED="$SEED" > "$log" 2>&1
     fi
     status=$?
     if [ $status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' "$log"; then
-        echo "PASS $test $sim"
+        echo "PASS $test $sim$TAG"
     else
-        echo "FAIL $test $sim (exit $status, $log)"
+        echo "FAIL $test $sim$TAG (exit $status, $log)"
     fi
 }
 export -f run_one
-export out VERILATED SIM_CMD SEED
+TAG=${TAG:-}
+VERILATED_ARGS=${VERILATED_ARGS:-}
+export out VERILATED SIM_CMD SEED TAG VERILATED_ARGS
 
 results=$(for test in "$@"; do echo "$test verilator"; echo "$test sim"; done |
           xargs -P "$JOBS" -n 2 bash -c 'run_one "$0" "$1"' | sort)
@@ -32,6 +35,7 @@ echo "$results"
 
 passed=0; failed=0; known=0
 while read -r verdict test sim _; do
+    sim=${sim%"$TAG"}
     [ -z "$verdict" ] && continue
     if [ "$verdict" = PASS ]; then
         passed=$((passed + 1))

@@ -1,0 +1,86 @@
+#!/usr/bin/env python3
+# ============================================================================
+# draw.py : draws the mutant lines once and writes the table
+# ============================================================================
+"""Draws 15 control and 15 data lines of the RTL with shuf and gives each the
+first fault of a fixed operator list that applies. Run once; later draws only
+add rows. The faults are deliberate test bugs, applied to copies only."""
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+
+# fixed operator list, first match wins
+OPERATORS = [
+    ("==", "!="), ("!=", "=="), ("&&", "||"), ("||", "&&"), (">=", ">"),
+    (" < ", " <= "), (" + ", " - "), (" - ", " + "), ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"), ("!", ""), ("~", ""),
+]
+
+# test that should catch a fault of each file
+TESTS = {
+    "ahs_link_rx.v": "uc2", "ahs_run_ctrl.v": "run_ctrl", "ahs_link_regs.v": "regs",
+    "ahs_link_cdc.v": "unit:cdc", "ahs_xing_ctrl.v": "unit:cdc", "ahs_dc_ram.v": "unit:cdc",
+    "ahs_tick_sync.v": "uc1", "ahs_hit_filter.v": "faults", "ahs_ts_ext.v": "corners",
+    "ahs_bank_router.v": "unit:store", "ahs_bucket_store.v": "unit:store",
+    "ahs_sp_ram.v": "unit:store", "ahs_readout_seq.v": "run_ctrl",
+    "ahs_epoch_fifo.v": "run_ctrl", "ahs_slice_packer.v": "uc1",
+    "ahs_ctrl_status.v": "regs", "ahs_sync_bit.v": "reset_sort",
+    "ahs_reset_sync.v": "reset_sort",
+}
+SKIP = re.compile(r"^\s*(//|`|input|output|inout|wire|reg|integer|genvar|localparam|"
+                  r"parameter|module|endmodule|end|begin|else\s*$|\)|assert|cover)")
+CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready|hold|clear|==|!=")
+
+
+def first_fault(code):
+    for old, new in OPERATORS:
+        if old == "!" and not re.search(r"!(?!=)", code):
+            continue
+        if old in code:
+            return old, new
+    return None
+
+
+def shuffled(lines):
+    text = "\n".join(lines) + "\n"
+    seed = subprocess.run(["bash", "-c", "yes axbridge | head -c 65536"],
+                          capture_output=True).stdout
+    pathlib.Path("/tmp/ahs_shuf_seed").write_bytes(seed)
+    out = subprocess.run(["shuf", "--random-source=/tmp/ahs_shuf_seed"],
+                         input=text, capture_output=True, text=True, check=True)
+    return out.stdout.splitlines()
+
+
+def main():
+    if TABLE.exists():
+        sys.exit("mutants.tsv exists; the draw is done once")
+    candidates = {"control": [], "data": []}
+    for path in sorted((ROOT / "rtl").glob("ahs_*.v")):
+        if path.name not in TESTS:
+            continue
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            code = line.split("//")[0].rstrip()
+            if not code.strip() or SKIP.match(code) or first_fault(code) is None:
+                continue
+            kind = "control" if CONTROL.search(code) else "data"
+            candidates[kind].append(f"{path.name}\t{number}")
+    rows = []
+    for kind in ("control", "data"):
+        for entry in shuffled(candidates[kind])[:15]:
+            name, number = entry.split("\t")
+            code = (ROOT / "rtl" / name).read_text().splitlines()[int(number) - 1]
+            old, new = first_fault(code.split("//")[0])
+            rows.append((kind, name, number, old, new, TESTS[name], code.strip()))
+    with TABLE.open("w") as table:
+        table.write("# Deliberate test bugs: each row is applied to a copy of rtl/ only.\n")
+        table.write("# id\tkind\tfile\tline\told\tnew\ttest\ttext\n")
+        for index, row in enumerate(rows, 1):
+            table.write(f"M{index:02d}\t" + "\t".join(row) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : applies each mutant to a copy and runs its test
+# ============================================================================
+# Arguments: the build folder, then optionally mutant ids. A mutant is killed
+# when its test fails or its cycle watchdog fires. The line is found by its
+# text, so edits elsewhere in the file do not move it.
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=$(realpath -m "$1"); shift
+table=$root/dv/mutants/mutants.tsv
+mkdir -p "$build"
+killed=0; survived=0; broken=0
+
+while IFS=$'\t' read -r id kind file line old new test text; do
+    [[ "$id" == \#* || -z "$id" ]] && continue
+    [ $# -gt 0 ] && [[ " $* " != *" $id "* ]] && continue
+    work=$build/$id
+    rm -rf "$work"; mkdir -p "$work"
+    cp -r "$root/rtl" "$root/dv" "$root/include" "$root/syn" "$root/tools" "$root/Makefile" "$work/"
+    if ! python3 - "$work/rtl/$file" "$line" "$old" "$new" "$text" <<'PY'
+import sys
+path, line, old, new, text = sys.argv[1:]
+lines = open(path).read().split("\n")
+near = sorted(range(len(lines)), key=lambda i: abs(i + 1 - int(line)))
+hit = next((i for i in near if lines[i].strip() == text), None)
+if hit is None:
+    sys.exit(1)
+code, sep, comment = lines[hit].partition("//")
+lines[hit] = code.replace(old, new, 1) + sep + comment
+open(path, "w").write("\n".join(lines))
+PY
+    then
+        echo "GONE $id $file:$line"; broken=$((broken + 1)); continue
+    fi
+    if make -s -C "$work" mutant-test MUTANT_TEST="$test" > "$work/run.log" 2>&1; then
+        echo "SURVIVED $id $kind $file:$line $test"; survived=$((survived + 1))
+    elif grep -q "MUTANT-BUILD-ERROR" "$work/run.log"; then
+        echo "NOBUILD $id $file:$line"; broken=$((broken + 1))
+    else
+        echo "KILLED $id $kind $file:$line $test"; killed=$((killed + 1))
+    fi
+done < "$table"
+
+echo "mutants: $killed killed, $survived survived, $broken not built or gone"
+[ $survived -eq 0 ] && [ $broken -eq 0 ]
