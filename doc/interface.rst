@@ -336,9 +336,10 @@ DRAIN       Flush, read out every closed bucket, then go idle and
 =========== =========================================================
 
 Hits of frames after a RUN_START or TS_RESET marker are placed against the
-new time base. Up to four epochs can have closed buckets that are not yet
-read out. A fifth TS_RESET barrier waits until the oldest of them has been
-read, and ``run_cmd_ready`` stays low until then. After a TS_RESET the old epoch's buckets are still being
+new time base. Up to five epochs can have closed buckets that are not yet
+read out. A TS_RESET barrier that would start a sixth waits until the oldest
+of them has been read, and ``run_cmd_ready`` stays low until then. An epoch
+that closed no bucket before the next TS_RESET takes no place. After a TS_RESET the old epoch's buckets are still being
 read out while the new epoch's hits are being written.
 
 7 Time Extension and Classification
@@ -551,9 +552,10 @@ answers PSLVERR on read and write, and a read of it returns zero.
 
 Sort-domain registers answer a write in the first access cycle and a read
 in the second. Link-domain registers are reached through a bridge, which
-holds ``apb_pready`` low until the link domain answers. While the link
-domain is in reset a link-domain access answers PSLVERR in the first
-access cycle, and a write has no effect. A reset of either domain during a
+holds ``apb_pready`` low until the link domain answers. The bridge treats
+the link domain as in reset while STATUS bit 3 is set, which follows the
+bounds of section 2.2. Then a link-domain access answers PSLVERR in the
+first access cycle, and a write has no effect. A reset of either domain during a
 bridge access ends it with PSLVERR, and the access is not replayed.
 
 11.2 Register map
