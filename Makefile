@@ -38,7 +38,7 @@ KNOWN_FAIL  :=
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                  --timescale 1ps/1ps --x-assign unique --x-initial unique -fno-inline -CFLAGS -O0 -j $(JOBS)
 
-.PHONY: all lint params-of test test-unit test-top test-random test-ends elab synth mutants mutant-test clean
+.PHONY: all lint params-of test test-unit test-top test-random test-ends test-header elab synth mutants mutant-test clean
 
 all: lint test elab
 
@@ -73,7 +73,7 @@ elab:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: test-unit test-top test-random test-ends
+test: test-header test-unit test-top test-random test-ends
 
 $(BUILD)/sim/all.f: $(RTL_F) $(TB_F) $(SVA)
 	@mkdir -p $(@D)
@@ -106,6 +106,16 @@ test-ends: $(BUILD)/sim/all.f
 	  if grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS uc1 $$build"; \
 	  else echo "FAIL uc1 $$build ($$log)"; status=1; fi; \
 	done; exit $$status
+
+# Register header against the offsets that the testbench uses
+test-header:
+	@mkdir -p $(BUILD)/header
+	gcc -Iinclude dv/regs/regs_c.c -o $(BUILD)/header/regs_c
+	$(BUILD)/header/regs_c > $(BUILD)/header/c.txt
+	$(call sim_run,dv/regs/regs.f,regs_sv,$(SEED),,$(BUILD)/header/sv.log)
+	grep '^AHS_' $(BUILD)/header/sv.log > $(BUILD)/header/sv.txt
+	diff $(BUILD)/header/c.txt $(BUILD)/header/sv.txt
+	@echo "header: $$(wc -l < $(BUILD)/header/c.txt) values agree"
 
 test-unit:
 	@mkdir -p $(BUILD)/unit

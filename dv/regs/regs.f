@@ -1,0 +1,2 @@
++incdir+rtl/include
+dv/regs/regs_sv.sv
