@@ -57,11 +57,21 @@ module ahs_link_regs #(
     `include "ahs_regs.vh"
     /* verilator lint_on UNUSEDPARAM */
 
-    localparam CAUSES = 9;
+    // verilog_format: off
+    localparam CAUSES     = 9;
     localparam CAUSE_BITS = 4;
-    localparam LINK_BITS = 5;
-    localparam STAT_W = 32;
-    localparam BLOCK_W = CAUSES * STAT_W;
+    localparam LINK_BITS  = 5;
+    localparam STAT_W     = 32;
+    localparam BLOCK_W    = CAUSES * STAT_W;
+    // verilog_format: on
+
+    // byte lanes of the written fields
+    // verilog_format: off
+    localparam LOCK_FRAMES_LANE   = AHS_LOCK_FRAMES_LSB / 8;
+    localparam UNLOCK_FRAMES_LANE = AHS_UNLOCK_FRAMES_LSB / 8;
+    localparam SYMBOL_RUN_LANE    = AHS_SYM_RUN_LSB / 8;
+    localparam ILLEGAL_LANE       = AHS_RUN_ILLEGAL / 8;
+    // verilog_format: on
 
     // ------------------------------------------------------------------------
     // Bridge request
@@ -101,9 +111,13 @@ module ahs_link_regs #(
     reg  [31:0] wdata_q;
     reg  [ 3:0] strb_q;
 
-    wire        capture = alive_q & ~xing_hold & ~capture_q & (req_sync ^ ack_q);
-    wire        access = capture_q & ~xing_hold;
-    wire        wr_access = access & write_q;
+    wire        capture;
+    wire        access;
+    wire        wr_access;
+
+    assign capture   = alive_q & ~xing_hold & ~capture_q & (req_sync ^ ack_q);
+    assign access    = capture_q & ~xing_hold;
+    assign wr_access = access & write_q;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -125,8 +139,10 @@ module ahs_link_regs #(
         end
     end
 
-    wire [11:0] word_addr = {addr_q, 2'b00};
+    wire [     11:0] word_addr;
     wire [LINKS-1:0] link_lanes;
+
+    assign word_addr = {addr_q, 2'b00};
 
     genvar link;
     generate
@@ -135,65 +151,107 @@ module ahs_link_regs #(
         end
     endgenerate
 
-    wire idle = ~rx_run_active & ~cmd_pending;
+    wire idle;
+
+    assign idle = ~rx_run_active & ~cmd_pending;
 
     // ------------------------------------------------------------------------
     // Address decode
     // ------------------------------------------------------------------------
-    wire sel_enable = (word_addr == AHS_REG_LINK_ENABLE);
-    wire sel_lock_cfg = (word_addr == AHS_REG_LOCK_CFG);
-    wire sel_lock_state = (word_addr == AHS_REG_LOCK_STATE);
-    wire sel_epoch_expect = (word_addr == AHS_REG_EPOCH_EXPECT);
-    wire sel_epoch_seen = (word_addr == AHS_REG_EPOCH_SEEN);
-    wire sel_run_status = (word_addr == AHS_REG_RUN_STATUS);
-    wire sel_tick = (word_addr == AHS_REG_TICK);
-    wire sel_offset = (word_addr == AHS_REG_OFFSET);
-    wire sel_stat_clr = (word_addr == AHS_REG_STAT_CLR_L);
+    wire sel_enable;
+    wire sel_lock_cfg;
+    wire sel_lock_state;
+    wire sel_epoch_expect;
+    wire sel_epoch_seen;
+    wire sel_run_status;
+    wire sel_tick;
+    wire sel_offset;
+    wire sel_stat_clr;
 
-    wire [LINK_BITS-1:0] stat_link = addr_q[10:6];
-    wire [CAUSE_BITS-1:0] stat_cause = addr_q[5:2];
-    wire [31:0] stat_link_wide = {{(32 - LINK_BITS) {1'b0}}, stat_link};
-    wire [31:0] stat_cause_wide = {{(32 - CAUSE_BITS) {1'b0}}, stat_cause};
-    wire sel_stat = addr_q[11] & (stat_link_wide < LINKS) & (stat_cause_wide < CAUSES);
+    assign sel_enable       = (word_addr == AHS_REG_LINK_ENABLE);
+    assign sel_lock_cfg     = (word_addr == AHS_REG_LOCK_CFG);
+    assign sel_lock_state   = (word_addr == AHS_REG_LOCK_STATE);
+    assign sel_epoch_expect = (word_addr == AHS_REG_EPOCH_EXPECT);
+    assign sel_epoch_seen   = (word_addr == AHS_REG_EPOCH_SEEN);
+    assign sel_run_status   = (word_addr == AHS_REG_RUN_STATUS);
+    assign sel_tick         = (word_addr == AHS_REG_TICK);
+    assign sel_offset       = (word_addr == AHS_REG_OFFSET);
+    assign sel_stat_clr     = (word_addr == AHS_REG_STAT_CLR_L);
 
-    wire mapped = sel_enable | sel_lock_cfg | sel_lock_state | sel_epoch_expect |
-                  sel_epoch_seen | sel_run_status | sel_tick | sel_offset |
-                  sel_stat_clr | sel_stat;
+    wire [ LINK_BITS-1:0] stat_link;
+    wire [CAUSE_BITS-1:0] stat_cause;
+    wire [          31:0] stat_link_wide;
+    wire [          31:0] stat_cause_wide;
+    wire                  sel_stat;
+
+    assign stat_link       = addr_q[10:6];
+    assign stat_cause      = addr_q[5:2];
+    assign stat_link_wide  = {{(32 - LINK_BITS) {1'b0}}, stat_link};
+    assign stat_cause_wide = {{(32 - CAUSE_BITS) {1'b0}}, stat_cause};
+    assign sel_stat        = addr_q[11] & (stat_link_wide < LINKS) & (stat_cause_wide < CAUSES);
+
+    wire mapped;
+
+    assign mapped = sel_enable | sel_lock_cfg | sel_lock_state | sel_epoch_expect | sel_epoch_seen |
+                    sel_run_status | sel_tick | sel_offset | sel_stat_clr | sel_stat;
 
     // ------------------------------------------------------------------------
     // Configuration registers
     // ------------------------------------------------------------------------
-    reg [LINKS-1:0] enable_q;
-    reg [2:0] lock_frames_q;
-    reg [2:0] unlock_frames_q;
-    reg [3:0] sym_run_q;
-    reg illegal_q;
+    reg  [LINKS-1:0] enable_q;
+    reg  [      2:0] lock_frames_q;
+    reg  [      2:0] unlock_frames_q;
+    reg  [      3:0] symbol_run_q;
+    reg              illegal_q;
 
-    wire [31:0] enable_word = {{(32 - LINKS) {1'b0}}, enable_q};
-    wire [31:0] lock_cfg_word = {20'd0, sym_run_q, 1'b0, unlock_frames_q, 1'b0, lock_frames_q};
-    wire [LINKS-1:0] enable_new = (enable_q & ~link_lanes) | (wdata_q[LINKS-1:0] & link_lanes);
+    wire [     31:0] enable_word;
+    wire [     31:0] lock_cfg_word;
+    wire [LINKS-1:0] enable_new;
 
-    wire [2:0] lock_frames_raw = strb_q[AHS_LOCK_FRAMES_LSB/8] ?
-                                 wdata_q[AHS_LOCK_FRAMES_LSB+:3] : lock_frames_q;
-    wire [2:0] unlock_frames_raw = strb_q[AHS_UNLOCK_FRAMES_LSB/8] ?
-                                   wdata_q[AHS_UNLOCK_FRAMES_LSB+:3] : unlock_frames_q;
-    wire [3:0] sym_run_raw = strb_q[AHS_SYM_RUN_LSB/8] ? wdata_q[AHS_SYM_RUN_LSB+:4] : sym_run_q;
+    assign enable_word   = {{(32 - LINKS) {1'b0}}, enable_q};
+    assign lock_cfg_word = {20'd0, symbol_run_q, 1'b0, unlock_frames_q, 1'b0, lock_frames_q};
+    assign enable_new    = (enable_q & ~link_lanes) | (wdata_q[LINKS-1:0] & link_lanes);
 
-    wire [2:0] lock_frames_new = (lock_frames_raw == 3'd0) ? 3'd1 :
-                                 (lock_frames_raw > 3'd4) ? 3'd4 : lock_frames_raw;
-    wire [2:0] unlock_frames_new = (unlock_frames_raw == 3'd0) ? 3'd1 : unlock_frames_raw;
-    wire [3:0] sym_run_new = (sym_run_raw == 4'd0) ? 4'd1 : sym_run_raw;
+    // lock settings after byte lanes and clamping
+    wire [2:0] lock_frames_data;
+    wire [2:0] unlock_frames_data;
+    wire [3:0] symbol_run_data;
+    wire [2:0] lock_frames_raw;
+    wire [2:0] unlock_frames_raw;
+    wire [3:0] symbol_run_raw;
+    wire [2:0] lock_frames_new;
+    wire [2:0] unlock_frames_new;
+    wire [3:0] symbol_run_new;
+
+    // verilog_format: off
+    assign lock_frames_data   = wdata_q[AHS_LOCK_FRAMES_LSB+:3];
+    assign unlock_frames_data = wdata_q[AHS_UNLOCK_FRAMES_LSB+:3];
+    assign symbol_run_data    = wdata_q[AHS_SYM_RUN_LSB+:4];
+
+    assign lock_frames_raw    = strb_q[LOCK_FRAMES_LANE] ? lock_frames_data : lock_frames_q;
+    assign unlock_frames_raw  = strb_q[UNLOCK_FRAMES_LANE] ? unlock_frames_data : unlock_frames_q;
+    assign symbol_run_raw     = strb_q[SYMBOL_RUN_LANE] ? symbol_run_data : symbol_run_q;
+
+    assign lock_frames_new    = (lock_frames_raw == 3'd0) ? 3'd1 :
+                                (lock_frames_raw > 3'd4) ? 3'd4 : lock_frames_raw;
+    assign unlock_frames_new  = (unlock_frames_raw == 3'd0) ? 3'd1 : unlock_frames_raw;
+    assign symbol_run_new     = (symbol_run_raw == 4'd0) ? 4'd1 : symbol_run_raw;
+    // verilog_format: on
 
     // ILLEGAL is write-one-to-clear, and a new illegal command in the same
     // cycle as the clear leaves it set.
-    wire illegal_clear = wr_access & sel_run_status & strb_q[AHS_RUN_ILLEGAL/8] & wdata_q[AHS_RUN_ILLEGAL];
+    wire illegal_written;
+    wire illegal_clear;
+
+    assign illegal_written = strb_q[ILLEGAL_LANE] & wdata_q[AHS_RUN_ILLEGAL];
+    assign illegal_clear   = wr_access & sel_run_status & illegal_written;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             enable_q        <= {LINKS{1'b1}};
             lock_frames_q   <= AHS_LOCK_FRAMES_RST;
             unlock_frames_q <= AHS_UNLOCK_FRAMES_RST;
-            sym_run_q       <= AHS_SYM_RUN_RST;
+            symbol_run_q    <= AHS_SYM_RUN_RST;
             illegal_q       <= 1'b0;
         end else begin
             if (wr_access && sel_enable) begin
@@ -202,7 +260,7 @@ module ahs_link_regs #(
             if (wr_access && sel_lock_cfg) begin
                 lock_frames_q   <= lock_frames_new;
                 unlock_frames_q <= unlock_frames_new;
-                sym_run_q       <= sym_run_new;
+                symbol_run_q    <= symbol_run_new;
             end
             if (illegal_cmd) begin
                 illegal_q <= 1'b1;
@@ -218,7 +276,7 @@ module ahs_link_regs #(
     reg [LINKS-1:0] cfg_enable_q;
     reg [      2:0] cfg_lock_frames_q;
     reg [      2:0] cfg_unlock_frames_q;
-    reg [      3:0] cfg_sym_run_q;
+    reg [      3:0] cfg_symbol_run_q;
     reg [LINKS-1:0] cfg_epoch_load_q;
     reg [LINKS-1:0] cfg_epoch_value_q;
 
@@ -227,7 +285,7 @@ module ahs_link_regs #(
             cfg_enable_q        <= {LINKS{1'b1}};
             cfg_lock_frames_q   <= AHS_LOCK_FRAMES_RST;
             cfg_unlock_frames_q <= AHS_UNLOCK_FRAMES_RST;
-            cfg_sym_run_q       <= AHS_SYM_RUN_RST;
+            cfg_symbol_run_q    <= AHS_SYM_RUN_RST;
             cfg_epoch_load_q    <= {LINKS{1'b0}};
             cfg_epoch_value_q   <= {LINKS{1'b0}};
         end else begin
@@ -235,7 +293,7 @@ module ahs_link_regs #(
                 cfg_enable_q        <= enable_q;
                 cfg_lock_frames_q   <= lock_frames_q;
                 cfg_unlock_frames_q <= unlock_frames_q;
-                cfg_sym_run_q       <= sym_run_q;
+                cfg_symbol_run_q    <= symbol_run_q;
             end
 
             // EPOCH_EXPECT writes during a run are dropped
@@ -256,16 +314,25 @@ module ahs_link_regs #(
 
     generate
         for (link = 0; link < LINKS; link = link + 1) begin : g_stat
-            wire [2:0] outcome = ev_frame_outcome[link*3+:3];
-            wire [4:0] hits = ev_frame_valid[link] ? ev_frame_hits[link*5+:5] : 5'd0;
+            wire [2:0] outcome;
+            wire [4:0] hits;
 
-            wire [4:0] add_hits_in = hits;
-            wire [4:0] add_code = (outcome == AHS_FRAME_CODE) ? hits : 5'd0;
-            wire [4:0] add_crc = (outcome == AHS_FRAME_CRC) ? hits : 5'd0;
-            wire [4:0] add_sync = (outcome == AHS_FRAME_SYNC) ? hits : 5'd0;
-            wire [4:0] add_fifo = (outcome == AHS_FRAME_FIFO_OVF) ? hits : 5'd0;
+            assign outcome = ev_frame_outcome[link*3+:3];
+            assign hits    = ev_frame_valid[link] ? ev_frame_hits[link*5+:5] : 5'd0;
 
-            wire [CAUSES*5-1:0] adds = {
+            wire [4:0] add_hits_in;
+            wire [4:0] add_code;
+            wire [4:0] add_crc;
+            wire [4:0] add_sync;
+            wire [4:0] add_fifo;
+
+            assign add_hits_in = hits;
+            assign add_code    = (outcome == AHS_FRAME_CODE) ? hits : 5'd0;
+            assign add_crc     = (outcome == AHS_FRAME_CRC) ? hits : 5'd0;
+            assign add_sync    = (outcome == AHS_FRAME_SYNC) ? hits : 5'd0;
+            assign add_fifo    = (outcome == AHS_FRAME_FIFO_OVF) ? hits : 5'd0;
+
+            wire [CAUSES*5-1:0] increments = {
                 {4'd0, ev_crc_frame[link]},
                 {4'd0, ev_lock_loss[link]},
                 {4'd0, ev_symbol_err[link]},
@@ -282,8 +349,11 @@ module ahs_link_regs #(
             genvar cause;
             for (cause = 0; cause < CAUSES; cause = cause + 1) begin : g_cause
                 reg  [STAT_W-1:0] count_q;
-                wire [STAT_W-1:0] base = stat_clear[link] ? {STAT_W{1'b0}} : count_q;
-                wire [  STAT_W:0] sum = {1'b0, base} + {{(STAT_W - 4) {1'b0}}, adds[cause*5+:5]};
+                wire [STAT_W-1:0] base;
+                wire [  STAT_W:0] sum;
+
+                assign base = stat_clear[link] ? {STAT_W{1'b0}} : count_q;
+                assign sum  = {1'b0, base} + {{(STAT_W - 4) {1'b0}}, increments[cause*5+:5]};
 
                 // clear and count: the events of the clearing cycle survive
                 always @(posedge clk or negedge rst_n) begin
@@ -311,18 +381,38 @@ module ahs_link_regs #(
     endgenerate
 
     // Both mux levels are padded to a power of two, so an index never reads
-    // past the end and the decode above alone decides what is mapped.
-    localparam LINK_SLOTS = 1 << LINK_BITS;
-    localparam CAUSE_SLOTS = 1 << CAUSE_BITS;
+    // past the end and the decode above alone decides what is mapped. The
+    // link level uses four index bits because LINKS is at most 16.
+    // verilog_format: off
+    localparam READ_LINK_BITS = 4;
+    localparam LINK_SLOTS     = 1 << READ_LINK_BITS;
+    localparam CAUSE_SLOTS    = 1 << CAUSE_BITS;
+    // verilog_format: on
 
-    wire [LINK_SLOTS*BLOCK_W-1:0] stat_padded = {
-        {((LINK_SLOTS - LINKS) * BLOCK_W) {1'b0}}, stat_flat
-    };
-    wire [BLOCK_W-1:0] stat_block = stat_padded[stat_link*BLOCK_W+:BLOCK_W];
+    wire [LINK_SLOTS*BLOCK_W-1:0] stat_padded;
+
+    genvar slot;
+    generate
+        for (slot = 0; slot < LINK_SLOTS; slot = slot + 1) begin : g_read_slot
+            if (slot < LINKS) begin : g_used
+                assign stat_padded[slot*BLOCK_W+:BLOCK_W] = stat_flat[slot*BLOCK_W+:BLOCK_W];
+            end else begin : g_unused
+                assign stat_padded[slot*BLOCK_W+:BLOCK_W] = {BLOCK_W{1'b0}};
+            end
+        end
+    endgenerate
+
+    wire [READ_LINK_BITS-1:0] read_link;
+    wire [       BLOCK_W-1:0] stat_block;
+
+    assign read_link  = stat_link[READ_LINK_BITS-1:0];
+    assign stat_block = stat_padded[read_link*BLOCK_W+:BLOCK_W];
     wire [CAUSE_SLOTS*STAT_W-1:0] block_padded = {
         {((CAUSE_SLOTS - CAUSES) * STAT_W) {1'b0}}, stat_block
     };
-    wire [STAT_W-1:0] stat_word = block_padded[stat_cause*STAT_W+:STAT_W];
+    wire [STAT_W-1:0] stat_word;
+
+    assign stat_word = block_padded[stat_cause*STAT_W+:STAT_W];
 
     reg [31:0] read_value;
     always @(*) begin
@@ -380,7 +470,7 @@ module ahs_link_regs #(
     assign cfg_enable        = cfg_enable_q;
     assign cfg_lock_frames   = cfg_lock_frames_q;
     assign cfg_unlock_frames = cfg_unlock_frames_q;
-    assign cfg_sym_run       = cfg_sym_run_q;
+    assign cfg_sym_run       = cfg_symbol_run_q;
     assign cfg_epoch_load    = cfg_epoch_load_q;
     assign cfg_epoch_value   = cfg_epoch_value_q;
 

@@ -56,19 +56,23 @@ module ahs_link_rx #(
     `include "ahs_defs.vh"
     /* verilator lint_on UNUSEDPARAM */
 
-    localparam PARSE_W = 3;
-    localparam [PARSE_W-1:0] PARSE_IDLE = 3'd0;
-    localparam [PARSE_W-1:0] PARSE_COUNT = 3'd1;
-    localparam [PARSE_W-1:0] PARSE_HITS = 3'd2;
+    // verilog_format: off
+    localparam               PARSE_W        = 3;
+    localparam [PARSE_W-1:0] PARSE_IDLE     = 3'd0;
+    localparam [PARSE_W-1:0] PARSE_COUNT    = 3'd1;
+    localparam [PARSE_W-1:0] PARSE_HITS     = 3'd2;
     localparam [PARSE_W-1:0] PARSE_CRC_HIGH = 3'd3;
-    localparam [PARSE_W-1:0] PARSE_CRC_LOW = 3'd4;
+    localparam [PARSE_W-1:0] PARSE_CRC_LOW  = 3'd4;
+    // verilog_format: on
 
-    localparam FRAME_CNT_W = 8;
-    localparam HIT_BYTE_W = 2;
-    localparam [HIT_BYTE_W-1:0] HIT_LAST_BYTE = 2'd3;
-    localparam [AHS_HIT_COUNT_W-1:0] HITS_MAX = AHS_MAX_FRAME_HITS;
-    localparam LOCK_CNT_W = 3;
-    localparam SYM_CNT_W = 4;
+    // verilog_format: off
+    localparam                       COUNTER_W     = 8;
+    localparam                       HIT_BYTE_W    = 2;
+    localparam [HIT_BYTE_W-1:0]      HIT_LAST_BYTE = 2'd3;
+    localparam [AHS_HIT_COUNT_W-1:0] HITS_MAX      = AHS_MAX_FRAME_HITS;
+    localparam                       LOCK_RUN_W    = 3;
+    localparam                       SYMBOL_RUN_W  = 4;
+    // verilog_format: on
 
     // ------------------------------------------------------------------------
     // Input registers
@@ -78,43 +82,43 @@ module ahs_link_rx #(
     // request arrives already belongs to the new run state.
     reg [           7:0] byte_q;
     reg                  k_q;
-    reg                  err_q;
+    reg                  error_q;
     reg                  run_q;
-    reg                  req_q;
-    reg [ AHS_CMD_W-1:0] req_cmd_q;
-    reg [AHS_TIME_W-1:0] req_offset_q;
+    reg                  command_q;
+    reg [ AHS_CMD_W-1:0] command_code_q;
+    reg [AHS_TIME_W-1:0] command_offset_q;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            byte_q       <= 8'd0;
-            k_q          <= 1'b0;
-            err_q        <= 1'b0;
-            run_q        <= 1'b0;
-            req_q        <= 1'b0;
-            req_cmd_q    <= AHS_CMD_NONE;
-            req_offset_q <= {AHS_TIME_W{1'b0}};
+            byte_q           <= 8'd0;
+            k_q              <= 1'b0;
+            error_q          <= 1'b0;
+            run_q            <= 1'b0;
+            command_q        <= 1'b0;
+            command_code_q   <= AHS_CMD_NONE;
+            command_offset_q <= {AHS_TIME_W{1'b0}};
         end else begin
-            byte_q       <= phy_data;
-            k_q          <= phy_k;
-            err_q        <= phy_code_err | phy_disp_err;
-            run_q        <= run_active;
-            req_q        <= run_cmd_req;
-            req_cmd_q    <= run_cmd;
-            req_offset_q <= run_offset;
+            byte_q           <= phy_data;
+            k_q              <= phy_k;
+            error_q          <= phy_code_err | phy_disp_err;
+            run_q            <= run_active;
+            command_q        <= run_cmd_req;
+            command_code_q   <= run_cmd;
+            command_offset_q <= run_offset;
         end
     end
 
     // ------------------------------------------------------------------------
     // Lock settings, clamped
     // ------------------------------------------------------------------------
-    wire [LOCK_CNT_W-1:0] lock_frames;
-    wire [LOCK_CNT_W-1:0] unlock_frames;
-    wire [ SYM_CNT_W-1:0] sym_run;
+    wire [  LOCK_RUN_W-1:0] lock_frames;
+    wire [  LOCK_RUN_W-1:0] unlock_frames;
+    wire [SYMBOL_RUN_W-1:0] symbol_limit;
 
     assign lock_frames   = (cfg_lock_frames == 3'd0) ? 3'd1 :
                            (cfg_lock_frames > 3'd4) ? 3'd4 : cfg_lock_frames;
     assign unlock_frames = (cfg_unlock_frames == 3'd0) ? 3'd1 : cfg_unlock_frames;
-    assign sym_run = (cfg_sym_run == 4'd0) ? 4'd1 : cfg_sym_run;
+    assign symbol_limit = (cfg_sym_run == 4'd0) ? 4'd1 : cfg_sym_run;
 
     // ------------------------------------------------------------------------
     // Registered state
@@ -123,12 +127,12 @@ module ahs_link_rx #(
     reg [        PARSE_W-1:0] parse_q;
     reg                       prev_comma_q;
     reg                       comma_run_q;
-    reg [      SYM_CNT_W-1:0] sym_cnt_q;
-    reg [     LOCK_CNT_W-1:0] good_cnt_q;
-    reg [     LOCK_CNT_W-1:0] bad_cnt_q;
-    reg [    FRAME_CNT_W-1:0] expect_cnt_q;
+    reg [   SYMBOL_RUN_W-1:0] symbol_run_q;
+    reg [     LOCK_RUN_W-1:0] good_run_q;
+    reg [     LOCK_RUN_W-1:0] bad_run_q;
+    reg [      COUNTER_W-1:0] expect_counter_q;
 
-    reg [    FRAME_CNT_W-1:0] frame_cnt_q;
+    reg [      COUNTER_W-1:0] frame_counter_q;
     reg                       frame_locked_q;
     reg                       frame_run_q;
     reg                       frame_epoch_q;
@@ -159,8 +163,8 @@ module ahs_link_rx #(
     function [15:0] crc_byte;
         input [15:0] crc_in;
         input [7:0] data;
-        integer bit_index;
-        reg [15:0] crc;
+        integer        bit_index;
+        reg     [15:0] crc;
         begin
             crc = crc_in;
             for (bit_index = 7; bit_index >= 0; bit_index = bit_index - 1) begin
@@ -173,46 +177,83 @@ module ahs_link_rx #(
     // ------------------------------------------------------------------------
     // Byte classes and frame position
     // ------------------------------------------------------------------------
-    wire byte_comma = k_q & ~err_q & (byte_q == AHS_K28_5);
-    wire byte_clean = ~k_q & ~err_q;
+    wire byte_comma;
+    wire byte_clean;
+
+    assign byte_comma = k_q & ~error_q & (byte_q == AHS_K28_5);
+    assign byte_clean = ~k_q & ~error_q;
 
     // A non-K byte right after a comma starts a frame, also when it carries
     // a symbol error, so the damaged frame is delimited and counted.
-    wire frame_start = cfg_enable & (parse_q == PARSE_IDLE) & prev_comma_q & ~k_q;
-    wire frame_open = cfg_enable & (parse_q != PARSE_IDLE);
-    wire frame_byte = frame_start | frame_open;
+    wire frame_start;
+    wire frame_open;
+    wire frame_byte;
 
-    wire in_count = frame_open & (parse_q == PARSE_COUNT);
-    wire in_hits = frame_open & (parse_q == PARSE_HITS);
-    wire in_crc_low = frame_open & (parse_q == PARSE_CRC_LOW);
+    assign frame_start = cfg_enable & (parse_q == PARSE_IDLE) & prev_comma_q & ~k_q;
+    assign frame_open  = cfg_enable & (parse_q != PARSE_IDLE);
+    assign frame_byte  = frame_start | frame_open;
 
-    wire [AHS_HIT_COUNT_W-1:0] count_field = byte_q[AHS_HIT_COUNT_W-1:0];
-    wire count_bad = (byte_q[6:5] != 2'b00) | (count_field > HITS_MAX);
-    wire count_zero = (count_field == {AHS_HIT_COUNT_W{1'b0}});
+    wire in_count;
+    wire in_hits;
+    wire in_crc_low;
 
-    wire hit_done = in_hits & byte_clean & (hit_byte_q == HIT_LAST_BYTE);
-    wire last_hit = hit_done & (hits_done_q + 1'b1 == hits_total_q);
+    assign in_count   = frame_open & (parse_q == PARSE_COUNT);
+    assign in_hits    = frame_open & (parse_q == PARSE_HITS);
+    assign in_crc_low = frame_open & (parse_q == PARSE_CRC_LOW);
 
-    wire [15:0] crc_next = crc_byte(frame_start ? AHS_CRC_INIT : crc_q, byte_q);
+    wire [AHS_HIT_COUNT_W-1:0] count_field;
+    wire                       count_bad;
+    wire                       count_zero;
+
+    assign count_field = byte_q[AHS_HIT_COUNT_W-1:0];
+    assign count_bad   = (byte_q[6:5] != 2'b00) | (count_field > HITS_MAX);
+    assign count_zero  = (count_field == {AHS_HIT_COUNT_W{1'b0}});
+
+    wire hit_done;
+    wire last_hit;
+
+    assign hit_done = in_hits & byte_clean & (hit_byte_q == HIT_LAST_BYTE);
+    assign last_hit = hit_done & (hits_done_q + 1'b1 == hits_total_q);
+
+    wire [15:0] crc_next;
+
+    assign crc_next = crc_byte(frame_start ? AHS_CRC_INIT : crc_q, byte_q);
 
     // frame view, including a frame that starts at this byte
-    wire frame_locked_now = frame_start ? (lock_q == AHS_LOCK_LOCKED) : frame_locked_q;
-    wire frame_run_now = frame_start ? comma_run_q : frame_run_q;
-    wire candidate = frame_locked_now & frame_run_now;
-    wire [AHS_HIT_COUNT_W-1:0] hits_now = frame_start ? {AHS_HIT_COUNT_W{1'b0}} : hits_done_q;
+    wire                       frame_locked_now;
+    wire                       frame_run_now;
+    wire                       candidate;
+    wire [AHS_HIT_COUNT_W-1:0] hits_now;
+
+    assign frame_locked_now = frame_start ? (lock_q == AHS_LOCK_LOCKED) : frame_locked_q;
+    assign frame_run_now    = frame_start ? comma_run_q : frame_run_q;
+    assign candidate        = frame_locked_now & frame_run_now;
+    assign hits_now         = frame_start ? {AHS_HIT_COUNT_W{1'b0}} : hits_done_q;
 
     // ------------------------------------------------------------------------
     // Frame end and outcome
     // ------------------------------------------------------------------------
-    wire symbol_err = cfg_enable & err_q;
-    wire sym_run_lost = symbol_err & (lock_q == AHS_LOCK_LOCKED) & ({1'b0, sym_cnt_q} + 1'b1 >= {1'b0, sym_run});
+    wire symbol_error;
+    wire symbol_run_full;
+    wire symbol_run_lost;
 
-    wire code_end = frame_byte & (err_q | k_q | (in_count & count_bad));
-    wire normal_end = in_crc_low & byte_clean;
-    wire frame_end = code_end | normal_end;
-    wire crc_ok = (crc_next == 16'h0000);
+    assign symbol_error    = cfg_enable & error_q;
+    assign symbol_run_full = ({1'b0, symbol_run_q} + 1'b1 >= {1'b0, symbol_limit});
+    assign symbol_run_lost = symbol_error & symbol_run_full & (lock_q == AHS_LOCK_LOCKED);
 
-    wire doomed_now = frame_doomed_q | fifo_hold;
+    wire code_end;
+    wire normal_end;
+    wire frame_end;
+    wire crc_ok;
+
+    assign code_end   = frame_byte & (error_q | k_q | (in_count & count_bad));
+    assign normal_end = in_crc_low & byte_clean;
+    assign frame_end  = code_end | normal_end;
+    assign crc_ok     = (crc_next == 16'h0000);
+
+    wire doomed_now;
+
+    assign doomed_now = frame_doomed_q | fifo_hold;
 
     reg [AHS_FRAME_W-1:0] outcome;
     always @(*) begin
@@ -229,57 +270,64 @@ module ahs_link_rx #(
         end
     end
 
-    wire end_good = frame_end & (outcome == AHS_FRAME_GOOD);
-    wire end_intact = frame_end & ((outcome == AHS_FRAME_GOOD) | (outcome == AHS_FRAME_SYNC));
-    wire end_bad = frame_end & ((outcome == AHS_FRAME_CODE) | (outcome == AHS_FRAME_CRC));
-    wire end_jump = end_good & (frame_cnt_q != expect_cnt_q);
+    wire end_good;
+    wire end_intact;
+    wire end_bad;
+    wire end_jump;
+
+    assign end_good   = frame_end & (outcome == AHS_FRAME_GOOD);
+    assign end_intact = frame_end & ((outcome == AHS_FRAME_GOOD) | (outcome == AHS_FRAME_SYNC));
+    assign end_bad    = frame_end & ((outcome == AHS_FRAME_CODE) | (outcome == AHS_FRAME_CRC));
+    assign end_jump   = end_good & (frame_counter_q != expect_counter_q);
 
     // frame cut short by disabling the link
-    wire frame_abort = ~cfg_enable & (parse_q != PARSE_IDLE);
+    wire frame_abort;
+
+    assign frame_abort = ~cfg_enable & (parse_q != PARSE_IDLE);
 
     // ------------------------------------------------------------------------
     // Lock state machine
     // ------------------------------------------------------------------------
     reg [AHS_LOCK_W-1:0] lock_d;
-    reg [LOCK_CNT_W-1:0] good_cnt_d;
-    reg [LOCK_CNT_W-1:0] bad_cnt_d;
-    reg lock_lost;
+    reg [LOCK_RUN_W-1:0] good_run_d;
+    reg [LOCK_RUN_W-1:0] bad_run_d;
+    reg                  lock_lost;
 
     always @(*) begin
         lock_d     = lock_q;
-        good_cnt_d = good_cnt_q;
-        bad_cnt_d  = bad_cnt_q;
+        good_run_d = good_run_q;
+        bad_run_d  = bad_run_q;
         lock_lost  = 1'b0;
 
         if (!cfg_enable) begin
             lock_d = AHS_LOCK_HUNT;
-        end else if (sym_run_lost) begin
+        end else if (symbol_run_lost) begin
             lock_d    = AHS_LOCK_HUNT;
             lock_lost = 1'b1;
         end else begin
             if (frame_start && (lock_q == AHS_LOCK_HUNT)) begin
                 lock_d     = AHS_LOCK_VERIFY;
-                good_cnt_d = {LOCK_CNT_W{1'b0}};
+                good_run_d = {LOCK_RUN_W{1'b0}};
             end
             if (frame_end) begin
                 if (frame_locked_now) begin
                     if (end_bad) begin
-                        if (bad_cnt_q + 1'b1 >= unlock_frames) begin
+                        if (bad_run_q + 1'b1 >= unlock_frames) begin
                             lock_d    = AHS_LOCK_HUNT;
                             lock_lost = 1'b1;
                         end else begin
-                            bad_cnt_d = bad_cnt_q + 1'b1;
+                            bad_run_d = bad_run_q + 1'b1;
                         end
                     end else begin
-                        bad_cnt_d = {LOCK_CNT_W{1'b0}};
+                        bad_run_d = {LOCK_RUN_W{1'b0}};
                     end
                 end else if (end_bad) begin
                     lock_d = AHS_LOCK_HUNT;
-                end else if (good_cnt_q + 1'b1 < lock_frames) begin
-                    good_cnt_d = good_cnt_q + 1'b1;
+                end else if (good_run_q + 1'b1 < lock_frames) begin
+                    good_run_d = good_run_q + 1'b1;
                 end else begin
                     lock_d    = AHS_LOCK_LOCKED;
-                    bad_cnt_d = {LOCK_CNT_W{1'b0}};
+                    bad_run_d = {LOCK_RUN_W{1'b0}};
                 end
             end
         end
@@ -298,15 +346,17 @@ module ahs_link_rx #(
             parse_d = PARSE_COUNT;
         end else begin
             case (parse_q)
-                PARSE_COUNT: parse_d = count_zero ? PARSE_CRC_HIGH : PARSE_HITS;
-                PARSE_HITS: parse_d = last_hit ? PARSE_CRC_HIGH : PARSE_HITS;
+                PARSE_COUNT:    parse_d = count_zero ? PARSE_CRC_HIGH : PARSE_HITS;
+                PARSE_HITS:     parse_d = last_hit ? PARSE_CRC_HIGH : PARSE_HITS;
                 PARSE_CRC_HIGH: parse_d = PARSE_CRC_LOW;
-                default: parse_d = parse_q;
+                default:        parse_d = parse_q;
             endcase
         end
     end
 
-    wire frame_open_next = (parse_d != PARSE_IDLE);
+    wire frame_open_next;
+
+    assign frame_open_next = (parse_d != PARSE_IDLE);
 
     // ------------------------------------------------------------------------
     // Run markers
@@ -316,12 +366,19 @@ module ahs_link_rx #(
     // toggles for a TS_RESET and the marker waits for room in the FIFO.
     // While the sort domain is in reset the marker write is dropped, but the
     // boundary and its epoch toggle still happen.
-    wire any_req = req_q | defer_q;
-    wire [AHS_CMD_W-1:0] eff_cmd = req_q ? req_cmd_q : defer_cmd_q;
-    wire [AHS_TIME_W-1:0] eff_offset = req_q ? req_offset_q : defer_offset_q;
-    wire eff_write = (req_q | defer_write_q) & ~fifo_hold;
-    wire eff_toggle = defer_toggle_q | (req_q & (req_cmd_q == AHS_CMD_TS_RESET));
-    wire boundary = any_req & ~frame_open_next;
+    wire                  any_command;
+    wire [ AHS_CMD_W-1:0] marker_cmd;
+    wire [AHS_TIME_W-1:0] marker_offset;
+    wire                  marker_write;
+    wire                  marker_toggle;
+    wire                  boundary;
+
+    assign any_command   = command_q | defer_q;
+    assign marker_cmd    = command_q ? command_code_q : defer_cmd_q;
+    assign marker_offset = command_q ? command_offset_q : defer_offset_q;
+    assign marker_write  = (command_q | defer_write_q) & ~fifo_hold;
+    assign marker_toggle = defer_toggle_q | (command_q & (command_code_q == AHS_CMD_TS_RESET));
+    assign boundary      = any_command & ~frame_open_next;
 
     // After a hold the sort side expects the resynchronizing marker ahead of
     // every hit, so run-input frames that begin before the next marker
@@ -343,45 +400,55 @@ module ahs_link_rx #(
     // ------------------------------------------------------------------------
     // Hits of a frame may not pass a marker that is still waiting, and a
     // marker is only written while no hit of an open frame is uncommitted.
-    wire hit_try = hit_done & candidate & ~frame_doomed_q;
-    wire hit_blocked = fifo_full | fifo_hold | mark_valid_q;
-    wire push_hit = hit_try & ~hit_blocked;
-    wire push_mark = mark_valid_q & ~fifo_full & ~fifo_hold & ~frame_pushed_q;
-    wire doom = frame_byte & candidate & (fifo_hold | resync_wait_q | (hit_try & hit_blocked));
+    wire hit_try;
+    wire hit_blocked;
+    wire push_hit;
+    wire push_mark;
+    wire doom;
 
-    wire commit_frame = end_good & candidate;
-    wire rollback_frame = (frame_end | frame_abort) & frame_pushed_q & ~commit_frame;
+    assign hit_try = hit_done & candidate & ~frame_doomed_q;
+    assign hit_blocked = fifo_full | fifo_hold | mark_valid_q;
+    assign push_hit = hit_try & ~hit_blocked;
+    assign push_mark = mark_valid_q & ~fifo_full & ~fifo_hold & ~frame_pushed_q;
+
+    assign doom = frame_byte & candidate & (fifo_hold | resync_wait_q | (hit_try & hit_blocked));
+
+    wire commit_frame;
+    wire rollback_frame;
+
+    assign commit_frame   = end_good & candidate;
+    assign rollback_frame = (frame_end | frame_abort) & frame_pushed_q & ~commit_frame;
 
     // ------------------------------------------------------------------------
     // Frame registers
     // ------------------------------------------------------------------------
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            lock_q         <= AHS_LOCK_HUNT;
-            parse_q        <= PARSE_IDLE;
-            prev_comma_q   <= 1'b0;
-            comma_run_q    <= 1'b0;
-            sym_cnt_q      <= {SYM_CNT_W{1'b0}};
-            good_cnt_q     <= {LOCK_CNT_W{1'b0}};
-            bad_cnt_q      <= {LOCK_CNT_W{1'b0}};
-            expect_cnt_q   <= {FRAME_CNT_W{1'b0}};
-            frame_cnt_q    <= {FRAME_CNT_W{1'b0}};
-            frame_locked_q <= 1'b0;
-            frame_run_q    <= 1'b0;
-            frame_epoch_q  <= 1'b0;
-            frame_old_q    <= 1'b0;
-            frame_doomed_q <= 1'b0;
-            frame_pushed_q <= 1'b0;
-            hits_total_q   <= {AHS_HIT_COUNT_W{1'b0}};
-            hits_done_q    <= {AHS_HIT_COUNT_W{1'b0}};
-            hit_byte_q     <= {HIT_BYTE_W{1'b0}};
-            hit_head_q     <= 24'd0;
-            crc_q          <= AHS_CRC_INIT;
+            lock_q           <= AHS_LOCK_HUNT;
+            parse_q          <= PARSE_IDLE;
+            prev_comma_q     <= 1'b0;
+            comma_run_q      <= 1'b0;
+            symbol_run_q     <= {SYMBOL_RUN_W{1'b0}};
+            good_run_q       <= {LOCK_RUN_W{1'b0}};
+            bad_run_q        <= {LOCK_RUN_W{1'b0}};
+            expect_counter_q <= {COUNTER_W{1'b0}};
+            frame_counter_q  <= {COUNTER_W{1'b0}};
+            frame_locked_q   <= 1'b0;
+            frame_run_q      <= 1'b0;
+            frame_epoch_q    <= 1'b0;
+            frame_old_q      <= 1'b0;
+            frame_doomed_q   <= 1'b0;
+            frame_pushed_q   <= 1'b0;
+            hits_total_q     <= {AHS_HIT_COUNT_W{1'b0}};
+            hits_done_q      <= {AHS_HIT_COUNT_W{1'b0}};
+            hit_byte_q       <= {HIT_BYTE_W{1'b0}};
+            hit_head_q       <= 24'd0;
+            crc_q            <= AHS_CRC_INIT;
         end else begin
             lock_q       <= lock_d;
             parse_q      <= parse_d;
-            good_cnt_q   <= good_cnt_d;
-            bad_cnt_q    <= bad_cnt_d;
+            good_run_q   <= good_run_d;
+            bad_run_q    <= bad_run_d;
 
             prev_comma_q <= cfg_enable & byte_comma;
             if (byte_comma) begin
@@ -389,19 +456,19 @@ module ahs_link_rx #(
             end
 
             // symbol-error run
-            if (!symbol_err) begin
-                sym_cnt_q <= {SYM_CNT_W{1'b0}};
-            end else if (sym_cnt_q != {SYM_CNT_W{1'b1}}) begin
-                sym_cnt_q <= sym_cnt_q + 1'b1;
+            if (!symbol_error) begin
+                symbol_run_q <= {SYMBOL_RUN_W{1'b0}};
+            end else if (symbol_run_q != {SYMBOL_RUN_W{1'b1}}) begin
+                symbol_run_q <= symbol_run_q + 1'b1;
             end
 
             // frame start
             if (frame_start) begin
-                frame_cnt_q    <= byte_q;
-                frame_locked_q <= (lock_q == AHS_LOCK_LOCKED);
-                frame_run_q    <= comma_run_q;
-                frame_old_q    <= 1'b0;
-                hits_done_q    <= {AHS_HIT_COUNT_W{1'b0}};
+                frame_counter_q <= byte_q;
+                frame_locked_q  <= (lock_q == AHS_LOCK_LOCKED);
+                frame_run_q     <= comma_run_q;
+                frame_old_q     <= 1'b0;
+                hits_done_q     <= {AHS_HIT_COUNT_W{1'b0}};
             end
 
             if (frame_byte) begin
@@ -440,9 +507,9 @@ module ahs_link_rx #(
             // expected frame counter
             if (frame_end) begin
                 if (end_intact) begin
-                    expect_cnt_q <= frame_cnt_q + 1'b1;
+                    expect_counter_q <= frame_counter_q + 1'b1;
                 end else begin
-                    expect_cnt_q <= expect_cnt_q + 1'b1;
+                    expect_counter_q <= expect_counter_q + 1'b1;
                 end
             end
         end
@@ -467,7 +534,7 @@ module ahs_link_rx #(
             // a load while idle takes precedence over a toggle
             if (cfg_epoch_load) begin
                 epoch_q <= cfg_epoch_value;
-            end else if (boundary && eff_toggle) begin
+            end else if (boundary && marker_toggle) begin
                 epoch_q <= ~epoch_q;
             end
 
@@ -476,19 +543,19 @@ module ahs_link_rx #(
             end
 
             if (boundary) begin
-                mark_valid_q  <= eff_write;
-                mark_cmd_q    <= eff_cmd;
-                mark_offset_q <= eff_offset;
+                mark_valid_q  <= marker_write;
+                mark_cmd_q    <= marker_cmd;
+                mark_offset_q <= marker_offset;
             end else if (push_mark || fifo_hold) begin
                 mark_valid_q <= 1'b0;
             end
 
-            if (any_req && !boundary) begin
+            if (any_command && !boundary) begin
                 defer_q        <= 1'b1;
-                defer_write_q  <= eff_write;
-                defer_toggle_q <= eff_toggle;
-                defer_cmd_q    <= eff_cmd;
-                defer_offset_q <= eff_offset;
+                defer_write_q  <= marker_write;
+                defer_toggle_q <= marker_toggle;
+                defer_cmd_q    <= marker_cmd;
+                defer_offset_q <= marker_offset;
             end else begin
                 defer_q        <= 1'b0;
                 defer_write_q  <= 1'b0;
@@ -521,7 +588,7 @@ module ahs_link_rx #(
             ev_frame_valid_q   <= frame_end & frame_run_now;
             ev_frame_outcome_q <= outcome;
             ev_frame_hits_q    <= hits_now;
-            ev_symbol_err_q    <= symbol_err;
+            ev_symbol_err_q    <= symbol_error;
             ev_crc_frame_q     <= frame_end & (outcome == AHS_FRAME_CRC);
             ev_jump_q          <= end_jump;
             ev_lock_loss_q     <= lock_lost;

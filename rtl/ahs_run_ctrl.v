@@ -42,7 +42,9 @@ module ahs_run_ctrl (
     // ------------------------------------------------------------------------
     reg  [AHS_TIME_W-1:0] tick_q;
     reg  [AHS_TIME_W-1:0] tick_gray_q;
-    wire [AHS_TIME_W-1:0] tick_next = tick_q + 1'b1;
+    wire [AHS_TIME_W-1:0] tick_next;
+
+    assign tick_next = tick_q + 1'b1;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -102,34 +104,47 @@ module ahs_run_ctrl (
     // ------------------------------------------------------------------------
     // Command decode
     // ------------------------------------------------------------------------
-    reg running_q;
-    reg pending_q;
-    reg [AHS_CMD_W-1:0] pending_cmd_q;
+    reg                  running_q;
+    reg                  pending_q;
+    reg  [AHS_CMD_W-1:0] pending_cmd_q;
 
     // Ready also stays low in the cycle after a hold ends, which is
     // reserved for the resynchronizing RUN_START.
-    wire ready = alive_q & ~pending_q & ~xing_hold & ~hold_q;
-    wire accept = cmd_valid & ready;
+    wire                 ready;
+    wire                 accept;
 
-    wire is_start = (cmd == AHS_CMD_RUN_START);
-    wire is_ts_reset = (cmd == AHS_CMD_TS_RESET);
-    wire is_drain = (cmd == AHS_CMD_DRAIN);
+    assign ready  = alive_q & ~pending_q & ~xing_hold & ~hold_q;
+    assign accept = cmd_valid & ready;
 
-    wire legal = accept & ((is_start & ~running_q) | is_ts_reset | (is_drain & running_q));
-    wire illegal = accept & ((is_start & running_q) | (is_drain & ~running_q));
+    wire is_start;
+    wire is_ts_reset;
+    wire is_drain;
 
-    wire barrier_done = pending_q & ~xing_hold & (barrier_sync ^ barrier_prev_q);
-    wire resync = hold_q & ~xing_hold & running_q;
+    assign is_start    = (cmd == AHS_CMD_RUN_START);
+    assign is_ts_reset = (cmd == AHS_CMD_TS_RESET);
+    assign is_drain    = (cmd == AHS_CMD_DRAIN);
+
+    wire legal;
+    wire illegal;
+
+    assign legal   = accept & ((is_start & ~running_q) | is_ts_reset | (is_drain & running_q));
+    assign illegal = accept & ((is_start & running_q) | (is_drain & ~running_q));
+
+    wire barrier_done;
+    wire resync;
+
+    assign barrier_done = pending_q & ~xing_hold & (barrier_sync ^ barrier_prev_q);
+    assign resync       = hold_q & ~xing_hold & running_q;
 
     // ------------------------------------------------------------------------
     // Run state, offset and receiver request
     // ------------------------------------------------------------------------
     reg [AHS_TIME_W-1:0] offset_q;
-    reg rx_req_q;
-    reg [AHS_CMD_W-1:0] rx_cmd_q;
+    reg                  rx_request_q;
+    reg [ AHS_CMD_W-1:0] rx_cmd_q;
     reg [AHS_TIME_W-1:0] rx_offset_q;
-    reg rx_run_q;
-    reg illegal_q;
+    reg                  rx_run_q;
+    reg                  illegal_q;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -137,14 +152,14 @@ module ahs_run_ctrl (
             pending_q     <= 1'b0;
             pending_cmd_q <= AHS_CMD_NONE;
             offset_q      <= {AHS_TIME_W{1'b0}};
-            rx_req_q      <= 1'b0;
+            rx_request_q  <= 1'b0;
             rx_cmd_q      <= AHS_CMD_NONE;
             rx_offset_q   <= {AHS_TIME_W{1'b0}};
             rx_run_q      <= 1'b0;
             illegal_q     <= 1'b0;
         end else begin
-            rx_req_q  <= 1'b0;
-            illegal_q <= illegal;
+            rx_request_q <= 1'b0;
+            illegal_q    <= illegal;
 
             if (xing_hold) begin
                 // sort-domain reset cancels the pending command
@@ -155,13 +170,13 @@ module ahs_run_ctrl (
             end else if (resync) begin
                 pending_q     <= 1'b1;
                 pending_cmd_q <= AHS_CMD_RUN_START;
-                rx_req_q      <= 1'b1;
+                rx_request_q  <= 1'b1;
                 rx_cmd_q      <= AHS_CMD_RUN_START;
                 rx_offset_q   <= offset_q;
             end else if (legal) begin
                 pending_q     <= 1'b1;
                 pending_cmd_q <= cmd;
-                rx_req_q      <= 1'b1;
+                rx_request_q  <= 1'b1;
                 rx_cmd_q      <= cmd;
                 rx_offset_q   <= offset_q;
                 if (is_start) begin
@@ -193,7 +208,7 @@ module ahs_run_ctrl (
     assign tick_gray     = tick_gray_q;
     assign offset        = offset_q;
     assign rx_run_active = rx_run_q;
-    assign rx_cmd_req    = rx_req_q;
+    assign rx_cmd_req    = rx_request_q;
     assign rx_cmd        = rx_cmd_q;
     assign rx_offset     = rx_offset_q;
     assign cmd_pending   = pending_q;
