@@ -26,25 +26,29 @@ module ahs_hit_filter (
     `include "ahs_defs.vh"
     /* verilator lint_on UNUSEDPARAM */
 
-    localparam MASK_ENTRIES = 16;
-    localparam MASK_ENTRY_W = 17;
+    // verilog_format: off
+    localparam MASK_ENTRIES   = 16;
+    localparam MASK_ENTRY_W   = 17;
     localparam MASK_VALID_BIT = 16;
-    localparam MASK_COL_LSB = 8;
-    localparam MASK_ROW_LSB = 0;
-    localparam RANGE_MAX_LSB = 8;
-    localparam RANGE_MIN_LSB = 0;
+    localparam MASK_COL_LSB   = 8;
+    localparam MASK_ROW_LSB   = 0;
+    localparam RANGE_MAX_LSB  = 8;
+    localparam RANGE_MIN_LSB  = 0;
+    // verilog_format: on
 
     // ------------------------------------------------------------------------
     // Checks on the input entry
     // ------------------------------------------------------------------------
-    wire                       in_marker = in_data[AHS_FIFO_MARK_BIT];
-    wire    [   AHS_COL_W-1:0] in_col = in_data[AHS_RAW_COL_LSB+:AHS_COL_W];
-    wire    [   AHS_ROW_W-1:0] in_row = in_data[AHS_RAW_ROW_LSB+:AHS_ROW_W];
+    // verilog_format: off
+    wire                 in_marker = in_data[AHS_FIFO_MARK_BIT];
+    wire [AHS_COL_W-1:0] in_col    = in_data[AHS_RAW_COL_LSB+:AHS_COL_W];
+    wire [AHS_ROW_W-1:0] in_row    = in_data[AHS_RAW_ROW_LSB+:AHS_ROW_W];
 
-    wire    [   AHS_COL_W-1:0] col_min = cfg_col_range[RANGE_MIN_LSB+:AHS_COL_W];
-    wire    [   AHS_COL_W-1:0] col_max = cfg_col_range[RANGE_MAX_LSB+:AHS_COL_W];
-    wire    [   AHS_ROW_W-1:0] row_min = cfg_row_range[RANGE_MIN_LSB+:AHS_ROW_W];
-    wire    [   AHS_ROW_W-1:0] row_max = cfg_row_range[RANGE_MAX_LSB+:AHS_ROW_W];
+    wire [AHS_COL_W-1:0] col_min   = cfg_col_range[RANGE_MIN_LSB+:AHS_COL_W];
+    wire [AHS_COL_W-1:0] col_max   = cfg_col_range[RANGE_MAX_LSB+:AHS_COL_W];
+    wire [AHS_ROW_W-1:0] row_min   = cfg_row_range[RANGE_MIN_LSB+:AHS_ROW_W];
+    wire [AHS_ROW_W-1:0] row_max   = cfg_row_range[RANGE_MAX_LSB+:AHS_ROW_W];
+    // verilog_format: on
 
     reg     [MASK_ENTRIES-1:0] mask_hit;
     integer                    entry;
@@ -64,22 +68,27 @@ module ahs_hit_filter (
     // ------------------------------------------------------------------------
     // Pipeline register
     // ------------------------------------------------------------------------
+    // Nothing is taken from the crossing FIFO while in reset, whose output
+    // stays valid until the crossing hold rises.
+    reg alive_q;
     reg out_valid_q;
-    reg [34:0] out_data_q;
+    reg [AHS_FIFO_W-1:0] out_data_q;
     reg ev_masked_q;
     reg ev_range_q;
 
     wire in_take = in_valid & in_ready;
     wire in_pass = in_take & ~in_masked & ~in_range;
 
-    assign in_ready = ~out_valid_q | out_ready;
+    assign in_ready = alive_q & (~out_valid_q | out_ready);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+            alive_q     <= 1'b0;
             out_valid_q <= 1'b0;
             ev_masked_q <= 1'b0;
             ev_range_q  <= 1'b0;
         end else begin
+            alive_q <= 1'b1;
             if (in_ready) begin
                 out_valid_q <= in_pass;
             end

@@ -55,16 +55,16 @@ module ahs_link_cdc #(
     // ------------------------------------------------------------------------
     // Write side
     // ------------------------------------------------------------------------
-    reg  [PTR_W-1:0] wr_spec_ptr;
+    reg  [PTR_W-1:0] wr_speculative_ptr;
     reg  [PTR_W-1:0] wr_commit_ptr;
-    reg  [PTR_W-1:0] wr_pub_ptr;
-    reg  [PTR_W-1:0] wr_pub_gray;
+    reg  [PTR_W-1:0] wr_published_ptr;
+    reg  [PTR_W-1:0] wr_published_gray;
     wire [PTR_W-1:0] wr_rd_gray_sync;
     wire [PTR_W-1:0] wr_rd_ptr;
     wire             wr_ptr_full;
     wire             wr_accept;
-    wire [PTR_W-1:0] wr_spec_inc;
-    wire [PTR_W-1:0] wr_pub_inc;
+    wire [PTR_W-1:0] wr_speculative_next;
+    wire [PTR_W-1:0] wr_published_next;
 
     reg  [PTR_W-1:0] rd_ptr_gray;
 
@@ -81,37 +81,37 @@ module ahs_link_cdc #(
     // Room counts the uncommitted entries too, because they sit between
     // the read pointer and the speculative write pointer.
     assign wr_rd_ptr = gray_to_bin(wr_rd_gray_sync);
-    assign wr_ptr_full = (wr_spec_ptr[PTR_W-1] != wr_rd_ptr[PTR_W-1])
-        && (wr_spec_ptr[ADDR_W-1:0] == wr_rd_ptr[ADDR_W-1:0]);
+    assign wr_ptr_full = (wr_speculative_ptr[PTR_W-1] != wr_rd_ptr[PTR_W-1])
+        && (wr_speculative_ptr[ADDR_W-1:0] == wr_rd_ptr[ADDR_W-1:0]);
     assign wr_full = wr_hold | wr_ptr_full;
     assign wr_accept = wr_push & ~wr_full;
-    assign wr_spec_inc = wr_spec_ptr + {{(PTR_W - 1) {1'b0}}, wr_accept};
-    assign wr_pub_inc = wr_pub_ptr + {{(PTR_W - 1) {1'b0}}, 1'b1};
+    assign wr_speculative_next = wr_speculative_ptr + {{(PTR_W - 1) {1'b0}}, wr_accept};
+    assign wr_published_next = wr_published_ptr + {{(PTR_W - 1) {1'b0}}, 1'b1};
 
     // A push in the cycle of a commit is committed with it. A push in the
     // cycle of a rollback is discarded with the rest of the frame.
     always @(posedge wr_clk) begin
         if (wr_clear) begin
-            wr_spec_ptr   <= {PTR_W{1'b0}};
-            wr_commit_ptr <= {PTR_W{1'b0}};
-            wr_pub_ptr    <= {PTR_W{1'b0}};
-            wr_pub_gray   <= {PTR_W{1'b0}};
+            wr_speculative_ptr <= {PTR_W{1'b0}};
+            wr_commit_ptr      <= {PTR_W{1'b0}};
+            wr_published_ptr   <= {PTR_W{1'b0}};
+            wr_published_gray  <= {PTR_W{1'b0}};
         end else if (!wr_hold) begin
             if (wr_rollback && !wr_commit) begin
-                wr_spec_ptr <= wr_commit_ptr;
+                wr_speculative_ptr <= wr_commit_ptr;
             end else begin
-                wr_spec_ptr <= wr_spec_inc;
+                wr_speculative_ptr <= wr_speculative_next;
             end
 
             if (wr_commit) begin
-                wr_commit_ptr <= wr_spec_inc;
+                wr_commit_ptr <= wr_speculative_next;
             end
 
             // The published pointer steps one entry per clock toward the
             // committed pointer, so its gray code changes one bit at a time.
-            if (wr_pub_ptr != wr_commit_ptr) begin
-                wr_pub_ptr  <= wr_pub_inc;
-                wr_pub_gray <= bin_to_gray(wr_pub_inc);
+            if (wr_published_ptr != wr_commit_ptr) begin
+                wr_published_ptr  <= wr_published_next;
+                wr_published_gray <= bin_to_gray(wr_published_next);
             end
         end
     end
@@ -128,7 +128,7 @@ module ahs_link_cdc #(
     ) u_ram (
         .wr_clk (wr_clk),
         .wr_en  (wr_accept),
-        .wr_addr(wr_spec_ptr[ADDR_W-1:0]),
+        .wr_addr(wr_speculative_ptr[ADDR_W-1:0]),
         .wr_data(wr_data),
         .rd_addr(rd_ptr[ADDR_W-1:0]),
         .rd_data(ram_rd_data)
@@ -137,7 +137,7 @@ module ahs_link_cdc #(
     // ------------------------------------------------------------------------
     // Read side
     // ------------------------------------------------------------------------
-    wire [PTR_W-1:0] rd_pub_gray_sync;
+    wire [PTR_W-1:0] rd_published_sync;
     reg  [PTR_W-1:0] rd_wr_ptr;
     reg              rd_out_valid;
     reg  [WIDTH-1:0] rd_out_data;
@@ -148,12 +148,12 @@ module ahs_link_cdc #(
 
     ahs_sync_bit #(
         .WIDTH(PTR_W)
-    ) u_rd_pub_sync (
+    ) u_rd_published_sync (
         .clk  (rd_clk),
         .rst_n(1'b1),
         .clear(rd_clear),
-        .d    (wr_pub_gray),
-        .q    (rd_pub_gray_sync)
+        .d    (wr_published_gray),
+        .q    (rd_published_sync)
     );
 
     assign rd_ptr_inc = rd_ptr + {{(PTR_W - 1) {1'b0}}, 1'b1};
@@ -170,7 +170,7 @@ module ahs_link_cdc #(
             rd_ptr_gray  <= {PTR_W{1'b0}};
             rd_out_valid <= 1'b0;
         end else begin
-            rd_wr_ptr <= gray_to_bin(rd_pub_gray_sync);
+            rd_wr_ptr <= gray_to_bin(rd_published_sync);
 
             if (rd_fetch) begin
                 rd_ptr       <= rd_ptr_inc;

@@ -521,6 +521,7 @@ module ahs_top #(
                 .mk_cmd     (mk_cmd[link*2+:2]),
                 .mk_offset  (mk_offset[link*32+:32]),
                 .mk_release (mk_release),
+                .link_reset (sort_sees_link_reset),
                 .ev_late    (ev_late_ext[link]),
                 .ev_early   (ev_early[link])
             );

@@ -33,6 +33,7 @@ module ahs_ts_ext #(
     output wire [ 1:0] mk_cmd,
     output wire [31:0] mk_offset,
     input  wire        mk_release,
+    input  wire        link_reset,
 
     output wire ev_late,
     output wire ev_early
@@ -44,35 +45,43 @@ module ahs_ts_ext #(
     `include "ahs_defs.vh"
     /* verilator lint_on UNUSEDPARAM */
 
-    localparam [AHS_LINK_W-1:0] LINK_NUM = LINK_ID[AHS_LINK_W-1:0];
-    localparam EPOCH_HI_W = AHS_TIME_W - AHS_TS_W;
-    localparam HIT_W = AHS_COL_W + AHS_ROW_W + AHS_TOT_W;
-    localparam OUT_W = AHS_SEQ_W + AHS_ENTRY_W;
-
     // The output queue takes every hit in flight, so the input is granted
     // from registers alone and out_ready never reaches in_ready.
-    localparam OUT_DEPTH = 4;
-    localparam OUT_PTR_W = 2;
-    localparam OUT_CNT_W = 3;
+    // verilog_format: off
+    localparam [AHS_LINK_W-1:0] LINK_NUM   = LINK_ID[AHS_LINK_W-1:0];
+    localparam                  EPOCH_HI_W = AHS_TIME_W - AHS_TS_W;
+    localparam                  HIT_W      = AHS_COL_W + AHS_ROW_W + AHS_TOT_W;
+    localparam                  OUT_W      = AHS_SEQ_W + AHS_ENTRY_W;
+    localparam                  MARKER_W   = AHS_FIFO_SUB_MSB + 1;
+    localparam                  SELECT_W   = 2;
+    localparam                  OUT_DEPTH  = 4;
+    localparam                  OUT_PTR_W  = 2;
+    localparam                  OUT_CNT_W  = 3;
+    // verilog_format: on
 
     // ------------------------------------------------------------------------
     // Input
     // ------------------------------------------------------------------------
-    reg valid_a;
-    reg valid_b;
+    reg                 alive_q;
+    reg                 valid_a;
+    reg                 valid_b;
     reg [OUT_CNT_W-1:0] out_count;
-    reg mk_held;
-    reg [33:0] mk_data;
+    reg                 mk_held;
+    reg [ MARKER_W-1:0] mk_data;
 
     wire [OUT_CNT_W-1:0] in_flight = out_count
         + {{(OUT_CNT_W - 1) {1'b0}}, valid_a}
         + {{(OUT_CNT_W - 1) {1'b0}}, valid_b};
 
-    wire in_take = in_valid & in_ready;
+    // verilog_format: off
+    wire in_take   = in_valid & in_ready;
     wire in_marker = in_data[AHS_FIFO_MARK_BIT];
-    wire in_hit = in_take & ~in_marker;
+    wire in_hit    = in_take & ~in_marker;
+    // verilog_format: on
 
-    assign in_ready = ~mk_held & (in_flight < OUT_DEPTH);
+    // While the link domain is in reset, a marker belongs to a cancelled
+    // command. It is taken at once, without queue room, and dropped.
+    assign in_ready = alive_q & ((link_reset & in_marker) | (~mk_held & (in_flight < OUT_DEPTH)));
 
     // ------------------------------------------------------------------------
     // Stage A: unwrap against R
@@ -80,18 +89,19 @@ module ahs_ts_ext #(
     // With d = (t - R[10:0]) mod 2048, T keeps t as its low bits and its
     // upper bits are R[31:11] plus the borrow of d minus one when d lies
     // beyond the margin. Only an increment or decrement of 21 bits is left.
-    wire [  AHS_TS_W-1:0] in_ts = in_data[AHS_RAW_TS_LSB+:AHS_TS_W];
-    wire [    AHS_TS_W:0] diff = {1'b0, in_ts} - {1'b0, ref_time[AHS_TS_W-1:0]};
-    wire                  borrow = diff[AHS_TS_W];
-    wire                  past = (diff[AHS_TS_W-1:0] > AHS_MARGIN[AHS_TS_W-1:0]);
+    // verilog_format: off
+    wire [AHS_TS_W-1:0]   in_ts         = in_data[AHS_RAW_TS_LSB+:AHS_TS_W];
+    wire [AHS_TS_W:0]     delta         = {1'b0, in_ts} - {1'b0, ref_time[AHS_TS_W-1:0]};
+    wire                  borrow        = delta[AHS_TS_W];
+    wire                  beyond_margin = (delta[AHS_TS_W-1:0] > AHS_MARGIN[AHS_TS_W-1:0]);
 
-    wire [EPOCH_HI_W-1:0] ref_hi = ref_time[AHS_TIME_W-1:AHS_TS_W];
-    wire [EPOCH_HI_W-1:0] ref_hi_up = ref_hi + {{(EPOCH_HI_W - 1) {1'b0}}, 1'b1};
-    wire [EPOCH_HI_W-1:0] ref_hi_down = ref_hi - {{(EPOCH_HI_W - 1) {1'b0}}, 1'b1};
+    wire [EPOCH_HI_W-1:0] ref_hi        = ref_time[AHS_TIME_W-1:AHS_TS_W];
+    wire [EPOCH_HI_W-1:0] ref_hi_up     = ref_hi + {{(EPOCH_HI_W - 1) {1'b0}}, 1'b1};
+    wire [EPOCH_HI_W-1:0] ref_hi_down   = ref_hi - {{(EPOCH_HI_W - 1) {1'b0}}, 1'b1};
+    wire [SELECT_W-1:0]   unwrap_sel    = {borrow, beyond_margin};
+    // verilog_format: on
 
     reg  [EPOCH_HI_W-1:0] time_hi;
-
-    wire [           1:0] unwrap_sel = {borrow, past};
 
     always @(*) begin
         case (unwrap_sel)
@@ -137,21 +147,23 @@ module ahs_ts_ext #(
     // ------------------------------------------------------------------------
     // Stage C: classify against C and P + BUCKETS
     // ------------------------------------------------------------------------
+    // verilog_format: off
     wire [AHS_SEQ_W-1:0] to_close = seq_b - close_seq;
-    wire [AHS_SEQ_W-1:0] to_end = seq_b - window_end;
+    wire [AHS_SEQ_W-1:0] to_end   = seq_b - window_end;
 
-    wire                 late = old_b | ~time_valid | to_close[AHS_SEQ_W-1];
-    wire                 early = ~late & ~to_end[AHS_SEQ_W-1];
-    wire                 push = valid_b & ~late & ~early;
+    wire                 late     = old_b | ~time_valid | to_close[AHS_SEQ_W-1];
+    wire                 early    = ~late & ~to_end[AHS_SEQ_W-1];
+    wire                 push     = valid_b & ~late & ~early;
+    // verilog_format: on
 
     // ------------------------------------------------------------------------
     // Output queue
     // ------------------------------------------------------------------------
-    reg  [    OUT_W-1:0] out_mem                                            [0:OUT_DEPTH-1];
+    reg  [    OUT_W-1:0] out_mem    [0:OUT_DEPTH-1];
     reg  [OUT_PTR_W-1:0] out_wr_ptr;
     reg  [OUT_PTR_W-1:0] out_rd_ptr;
 
-    wire                 pop = out_valid & out_ready;
+    wire pop = out_valid & out_ready;
 
     always @(posedge clk) begin
         if (push) begin
@@ -171,6 +183,7 @@ module ahs_ts_ext #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+            alive_q    <= 1'b0;
             valid_a    <= 1'b0;
             valid_b    <= 1'b0;
             out_count  <= {OUT_CNT_W{1'b0}};
@@ -180,6 +193,7 @@ module ahs_ts_ext #(
             ev_late_q  <= 1'b0;
             ev_early_q <= 1'b0;
         end else begin
+            alive_q    <= 1'b1;
             valid_a    <= in_hit;
             valid_b    <= valid_a;
             ev_late_q  <= valid_b & late;
@@ -197,7 +211,9 @@ module ahs_ts_ext #(
                 out_count <= out_count - {{(OUT_CNT_W - 1) {1'b0}}, 1'b1};
             end
 
-            if (in_take && in_marker) begin
+            if (link_reset) begin
+                mk_held <= 1'b0;
+            end else if (in_take && in_marker) begin
                 mk_held <= 1'b1;
             end else if (mk_release && mk_valid) begin
                 mk_held <= 1'b0;
@@ -212,17 +228,18 @@ module ahs_ts_ext #(
     // taken by the router or has had its drop event.
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            mk_data <= {(AHS_FIFO_SUB_MSB + 1) {1'b0}};
+            mk_data <= {MARKER_W{1'b0}};
         end else if (in_take && in_marker) begin
             mk_data <= in_data[AHS_FIFO_SUB_MSB:0];
         end
     end
 
-    assign mk_valid  = mk_held & ~valid_a & ~valid_b & ~out_valid & ~ev_late_q & ~ev_early_q;
-    assign mk_cmd    = mk_data[AHS_FIFO_SUB_MSB:AHS_FIFO_SUB_LSB];
+    assign mk_valid  = mk_held & ~link_reset & ~valid_a & ~valid_b & ~out_valid
+        & ~ev_late_q & ~ev_early_q;
+    assign mk_cmd = mk_data[AHS_FIFO_SUB_MSB:AHS_FIFO_SUB_LSB];
     assign mk_offset = mk_data[AHS_TIME_W-1:0];
 
-    assign ev_late   = ev_late_q;
-    assign ev_early  = ev_early_q;
+    assign ev_late = ev_late_q;
+    assign ev_early = ev_early_q;
 
 endmodule

@@ -20,25 +20,21 @@ module ahs_xing_ctrl (
     output wire sort_sees_link_reset
 );
 
-    // The crossing state is cleared synchronously, one half at a time and
-    // only while the other half holds. An asynchronous clear from a raw
-    // reset would change flops that the other domain is still sampling at
-    // a time unrelated to its clock, so it could read a half-cleared
-    // pointer and replay stale entries.
-    //
-    // The sort side leads the handshake through four gray-coded phases and
-    // the link side echoes each phase once it has acted on it. The leader
-    // moves on only when the echo equals its own phase, so a stale echo can
-    // never be taken for a new one, whatever the clock ratio.
+    // Crossing state is cleared synchronously, one half at a time and only
+    // while the other half holds. An asynchronous clear would change flops
+    // that the other domain is still sampling, which could then read a
+    // half-cleared pointer and replay stale entries.
 
     // ------------------------------------------------------------------------
     // Handshake phases
     // ------------------------------------------------------------------------
-    localparam PHASE_W = 2;
-    localparam [PHASE_W-1:0] PHASE_RUN = 2'b00;
-    localparam [PHASE_W-1:0] PHASE_HOLD = 2'b01;
-    localparam [PHASE_W-1:0] PHASE_CLEAR = 2'b11;
+    // verilog_format: off
+    localparam               PHASE_W       = 2;
+    localparam [PHASE_W-1:0] PHASE_RUN     = 2'b00;
+    localparam [PHASE_W-1:0] PHASE_HOLD    = 2'b01;
+    localparam [PHASE_W-1:0] PHASE_CLEAR   = 2'b11;
     localparam [PHASE_W-1:0] PHASE_RELEASE = 2'b10;
+    // verilog_format: on
 
     // ------------------------------------------------------------------------
     // Raw reset capture
@@ -90,8 +86,11 @@ module ahs_xing_ctrl (
     // None of these take an asynchronous reset, because a raw reset must
     // reach the outputs only through a clock edge. Both clocks run during
     // reset, so every stage is loaded within two edges.
+    // verilog_format: off
     localparam CAPTURE_W = 2;
-    localparam FOLLOW_W = PHASE_W + 1;
+    localparam FOLLOW_W  = PHASE_W + 1;
+    localparam AGE_W     = 2;
+    // verilog_format: on
 
     wire [CAPTURE_W-1:0] link_capture_seen;
     wire [CAPTURE_W-1:0] sort_capture_seen;
@@ -145,12 +144,17 @@ module ahs_xing_ctrl (
     // ------------------------------------------------------------------------
     // Sort side, leader
     // ------------------------------------------------------------------------
-    wire               sort_own_reset = sort_capture_seen[0];
-    wire               sort_other_reset = sort_capture_seen[1];
-    wire               sort_any_reset = sort_own_reset | sort_other_reset;
-    wire [PHASE_W-1:0] sort_echo = sort_follow_seen[PHASE_W-1:0];
+    // The sort side steps through the four phases and the link side echoes
+    // each one once it has acted on it. The leader moves on only when the
+    // echo equals its own phase, whatever the clock ratio.
+    // verilog_format: off
+    wire               sort_own_reset    = sort_capture_seen[0];
+    wire               sort_other_reset  = sort_capture_seen[1];
+    wire               sort_any_reset    = sort_own_reset | sort_other_reset;
+    wire [PHASE_W-1:0] sort_echo         = sort_follow_seen[PHASE_W-1:0];
     wire               sort_link_request = sort_follow_seen[PHASE_W];
-    wire               sort_echo_match = (sort_echo == sort_phase);
+    wire               sort_echo_match   = (sort_echo == sort_phase);
+    // verilog_format: on
 
     reg                sort_pend;
     reg                sort_hold_q;
@@ -195,6 +199,16 @@ module ahs_xing_ctrl (
                 end
             end
         endcase
+
+        // The handshake flops have no reset. While both domains are in
+        // reset the phase is loaded with HOLD, which gives a known state from
+        // power-up (the link side follows through its view of the phase).
+        // A load on one reset alone could let an echo of the previous round
+        // advance the new one, so outside that case the phase only moves
+        // forward.
+        if (sort_own_reset && sort_other_reset) begin
+            sort_phase_next = PHASE_HOLD;
+        end
     end
 
     always @(*) begin
@@ -215,14 +229,16 @@ module ahs_xing_ctrl (
     // ------------------------------------------------------------------------
     // Link side, follower
     // ------------------------------------------------------------------------
-    wire               link_own_reset = link_capture_seen[0];
-    wire               link_other_reset = link_capture_seen[1];
-    wire               link_any_reset = link_own_reset | link_other_reset;
+    // verilog_format: off
+    wire link_own_reset   = link_capture_seen[0];
+    wire link_other_reset = link_capture_seen[1];
+    wire link_any_reset   = link_own_reset | link_other_reset;
+    // verilog_format: on
 
     reg                link_hold_q;
     reg                link_clear_q;
     reg                link_sees_q;
-    reg  [        1:0] link_release_age;
+    reg  [  AGE_W-1:0] link_release_age;
 
     reg  [PHASE_W-1:0] link_echo_next;
     reg                link_pend_next;
@@ -249,7 +265,7 @@ module ahs_xing_ctrl (
                 end
             end
             PHASE_RELEASE: begin
-                if (link_release_age == 2'b11) begin
+                if (&link_release_age) begin
                     link_echo_next = PHASE_RELEASE;
                 end else begin
                     link_echo_next = link_echo;
@@ -276,7 +292,7 @@ module ahs_xing_ctrl (
         link_hold_q      <= link_hold_next;
         link_clear_q     <= (link_phase_seen == PHASE_CLEAR);
         link_sees_q      <= link_sees_next;
-        link_release_age <= {link_release_age[0], (link_phase_seen == PHASE_RELEASE)};
+        link_release_age <= {link_release_age[AGE_W-2:0], (link_phase_seen == PHASE_RELEASE)};
     end
 
     // ------------------------------------------------------------------------

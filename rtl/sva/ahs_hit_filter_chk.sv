@@ -11,7 +11,8 @@ module ahs_hit_filter_chk (
     input wire [34:0] out_data,
     input wire        out_ready,
     input wire        ev_masked,
-    input wire        ev_range
+    input wire        ev_range,
+    input wire        alive_q
 );
 
     localparam MARK_BIT = 34;
@@ -31,7 +32,7 @@ module ahs_hit_filter_chk (
 
     a_full_rate :
     assert property (@(posedge clk) disable iff (!rst_n)
-        out_ready |-> in_ready)
+        alive_q && out_ready |-> in_ready)
     else $error("input stalled while the output is taken");
 
     // ------------------------------------------------------------------------
@@ -68,5 +69,6 @@ bind ahs_hit_filter ahs_hit_filter_chk u_chk (
     .out_data (out_data),
     .out_ready(out_ready),
     .ev_masked(ev_masked),
-    .ev_range (ev_range)
+    .ev_range (ev_range),
+    .alive_q  (alive_q)
 );

@@ -12,10 +12,10 @@ module ahs_link_cdc_chk #(
     input wire                   wr_commit,
     input wire                   wr_rollback,
     input wire                   wr_full,
-    input wire [$clog2(DEPTH):0] wr_spec_ptr,
+    input wire [$clog2(DEPTH):0] wr_speculative_ptr,
     input wire [$clog2(DEPTH):0] wr_commit_ptr,
-    input wire [$clog2(DEPTH):0] wr_pub_ptr,
-    input wire [$clog2(DEPTH):0] wr_pub_gray,
+    input wire [$clog2(DEPTH):0] wr_published_ptr,
+    input wire [$clog2(DEPTH):0] wr_published_gray,
     input wire [$clog2(DEPTH):0] wr_rd_ptr,
     input wire                   rd_clk,
     input wire                   rd_hold,
@@ -24,7 +24,7 @@ module ahs_link_cdc_chk #(
     input wire [      WIDTH-1:0] rd_data,
     input wire                   rd_ready,
     input wire                   rd_fetch,
-    input wire [$clog2(DEPTH):0] rd_pub_gray_sync,
+    input wire [$clog2(DEPTH):0] rd_published_sync,
     input wire [$clog2(DEPTH):0] rd_wr_ptr,
     input wire [$clog2(DEPTH):0] rd_ptr
 );
@@ -38,31 +38,38 @@ module ahs_link_cdc_chk #(
     endfunction
 
     // The pointers start from an unknown state and are defined only after
-    // the first clear of their own half.
+    // the first clear of their own half. The checks start one edge later,
+    // because disable iff sees the current value of the arming flag.
+    logic wr_cleared;
+    logic rd_cleared;
     logic wr_armed;
     logic rd_armed;
 
     initial begin
-        wr_armed = 1'b0;
-        rd_armed = 1'b0;
+        wr_cleared = 1'b0;
+        rd_cleared = 1'b0;
+        wr_armed   = 1'b0;
+        rd_armed   = 1'b0;
     end
 
     always @(posedge wr_clk) begin
         if (wr_clear) begin
-            wr_armed <= 1'b1;
+            wr_cleared <= 1'b1;
         end
+        wr_armed <= wr_cleared;
     end
 
     always @(posedge rd_clk) begin
         if (rd_clear) begin
-            rd_armed <= 1'b1;
+            rd_cleared <= 1'b1;
         end
+        rd_armed <= rd_cleared;
     end
 
-    wire  [PTR_W-1:0] wr_used = wr_spec_ptr - wr_rd_ptr;
+    wire  [PTR_W-1:0] wr_used = wr_speculative_ptr - wr_rd_ptr;
     wire  [PTR_W-1:0] wr_committed = wr_commit_ptr - wr_rd_ptr;
-    wire  [PTR_W-1:0] wr_published = wr_pub_ptr - wr_rd_ptr;
-    wire  [PTR_W-1:0] rd_sync_ptr = gray_to_bin(rd_pub_gray_sync);
+    wire  [PTR_W-1:0] wr_published = wr_published_ptr - wr_rd_ptr;
+    wire  [PTR_W-1:0] rd_sync_ptr = gray_to_bin(rd_published_sync);
     wire  [PTR_W-1:0] rd_level = rd_wr_ptr - rd_ptr;
 
     logic [PTR_W-1:0] rd_sync_prev;
@@ -96,26 +103,29 @@ module ahs_link_cdc_chk #(
         (wr_published <= wr_committed) && (wr_committed <= wr_used) && (wr_used <= DEPTH))
     else $error("published, committed and speculative pointers out of order");
 
-    a_pub_gray_one_bit :
+    a_published_one_bit :
     assert property (@(posedge wr_clk) disable iff (!wr_armed || wr_clear)
-        $past(wr_armed && !wr_clear) |-> $countones(wr_pub_gray ^ $past(wr_pub_gray)) <= 1)
+        $past(wr_armed && !wr_clear) |-> $countones(wr_published_gray ^ $past(wr_published_gray)) <= 1)
     else $error("published gray pointer changed more than one bit");
 
-    a_pub_gray_matches :
+    a_published_gray_matches :
     assert property (@(posedge wr_clk) disable iff (!wr_armed || wr_clear)
-        gray_to_bin(wr_pub_gray) == wr_pub_ptr)
+        gray_to_bin(wr_published_gray) == wr_published_ptr)
     else $error("published gray pointer differs from its binary copy");
 
-    a_spec_moves_on_push :
+    a_speculative_moves_on_push :
     assert property (@(posedge wr_clk) disable iff (!wr_armed || wr_clear)
-        !wr_rollback && !(wr_push && !wr_full) |=> wr_clear || $stable(wr_spec_ptr))
+        !wr_clear && !wr_rollback && !(wr_push && !wr_full) |=> wr_clear || $stable(wr_speculative_ptr))
     else $error("speculative pointer moved without an accepted push or rollback");
 
     // ------------------------------------------------------------------------
     // Read side
     // ------------------------------------------------------------------------
+    // The write half may clear its pointers while this half only holds (a
+    // reset that restarts the handshake), so the step is checked while the
+    // read half runs.
     a_sync_pointer_step :
-    assert property (@(posedge rd_clk) disable iff (!rd_armed || rd_clear)
+    assert property (@(posedge rd_clk) disable iff (!rd_armed || rd_clear || rd_hold)
         $past(rd_armed && !rd_clear) |-> rd_sync_step <= 1)
     else $error("synchronized pointer moved more than one entry in a read clock");
 
@@ -141,26 +151,26 @@ bind ahs_link_cdc ahs_link_cdc_chk #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH)
 ) u_chk (
-    .wr_clk          (wr_clk),
-    .wr_hold         (wr_hold),
-    .wr_clear        (wr_clear),
-    .wr_push         (wr_push),
-    .wr_commit       (wr_commit),
-    .wr_rollback     (wr_rollback),
-    .wr_full         (wr_full),
-    .wr_spec_ptr     (wr_spec_ptr),
-    .wr_commit_ptr   (wr_commit_ptr),
-    .wr_pub_ptr      (wr_pub_ptr),
-    .wr_pub_gray     (wr_pub_gray),
-    .wr_rd_ptr       (wr_rd_ptr),
-    .rd_clk          (rd_clk),
-    .rd_hold         (rd_hold),
-    .rd_clear        (rd_clear),
-    .rd_valid        (rd_valid),
-    .rd_data         (rd_data),
-    .rd_ready        (rd_ready),
-    .rd_fetch        (rd_fetch),
-    .rd_pub_gray_sync(rd_pub_gray_sync),
-    .rd_wr_ptr       (rd_wr_ptr),
-    .rd_ptr          (rd_ptr)
+    .wr_clk            (wr_clk),
+    .wr_hold           (wr_hold),
+    .wr_clear          (wr_clear),
+    .wr_push           (wr_push),
+    .wr_commit         (wr_commit),
+    .wr_rollback       (wr_rollback),
+    .wr_full           (wr_full),
+    .wr_speculative_ptr(wr_speculative_ptr),
+    .wr_commit_ptr     (wr_commit_ptr),
+    .wr_published_ptr  (wr_published_ptr),
+    .wr_published_gray (wr_published_gray),
+    .wr_rd_ptr         (wr_rd_ptr),
+    .rd_clk            (rd_clk),
+    .rd_hold           (rd_hold),
+    .rd_clear          (rd_clear),
+    .rd_valid          (rd_valid),
+    .rd_data           (rd_data),
+    .rd_ready          (rd_ready),
+    .rd_fetch          (rd_fetch),
+    .rd_published_sync (rd_published_sync),
+    .rd_wr_ptr         (rd_wr_ptr),
+    .rd_ptr            (rd_ptr)
 );

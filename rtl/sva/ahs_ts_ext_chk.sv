@@ -15,6 +15,7 @@ module ahs_ts_ext_chk (
     input wire [ 1:0] mk_cmd,
     input wire [31:0] mk_offset,
     input wire        mk_release,
+    input wire        link_reset,
     input wire        ev_late,
     input wire        ev_early
 );
@@ -78,7 +79,8 @@ module ahs_ts_ext_chk (
 
     a_marker_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mk_valid && !mk_release |=> mk_valid && $stable(mk_cmd) && $stable(mk_offset))
+        mk_valid && !mk_release |=> link_reset
+            || (mk_valid && $stable(mk_cmd) && $stable(mk_offset)))
     else $error("marker withdrawn or changed before its release");
 
     a_marker_pops :
@@ -103,6 +105,7 @@ bind ahs_ts_ext ahs_ts_ext_chk u_chk (
     .mk_cmd    (mk_cmd),
     .mk_offset (mk_offset),
     .mk_release(mk_release),
+    .link_reset(link_reset),
     .ev_late   (ev_late),
     .ev_early  (ev_early)
 );

@@ -2,32 +2,45 @@
 // ahs_xing_ctrl_chk.sv : crossing handshake ordering checks
 // ============================================================================
 module ahs_xing_ctrl_chk (
-    input wire link_clk,
-    input wire link_rst_raw_n,
-    input wire sort_clk,
-    input wire sort_rst_raw_n,
-    input wire link_hold,
-    input wire link_clear,
-    input wire sort_hold,
-    input wire sort_clear,
-    input wire link_sees_sort_reset,
-    input wire sort_sees_link_reset
+    input wire       link_clk,
+    input wire       link_rst_raw_n,
+    input wire       sort_clk,
+    input wire       sort_rst_raw_n,
+    input wire       link_hold,
+    input wire       link_clear,
+    input wire       sort_hold,
+    input wire       sort_clear,
+    input wire       link_sees_sort_reset,
+    input wire       sort_sees_link_reset,
+    input wire [1:0] link_capture_seen,
+    input wire [1:0] sort_capture_seen
 );
 
-    // The handshake starts from an unknown state, so each side is checked
-    // from its first hold onward.
-    logic link_armed;
-    logic sort_armed;
-    logic link_cleared;
-    logic sort_cleared;
+    // The handshake starts from an unknown state and becomes known while
+    // both resets are in view, so each side is checked once it has seen both
+    // captures for a few of its clocks.
+    localparam SETTLE_W = 3;
+    localparam SETTLE_EDGES = 4;
+
+    logic [SETTLE_W-1:0] link_settle;
+    logic [SETTLE_W-1:0] sort_settle;
+    logic                link_armed;
+    logic                sort_armed;
+    logic                link_cleared;
+    logic                sort_cleared;
 
     initial begin
-        link_armed = 1'b0;
-        sort_armed = 1'b0;
+        link_settle = '0;
+        sort_settle = '0;
+        link_armed  = 1'b0;
+        sort_armed  = 1'b0;
     end
 
     always @(posedge link_clk) begin
-        if (link_hold) begin
+        if (!link_armed) begin
+            link_settle <= (&link_capture_seen) ? link_settle + 1'b1 : '0;
+        end
+        if (link_settle == SETTLE_EDGES) begin
             link_armed <= 1'b1;
         end
         if (!link_hold) begin
@@ -38,7 +51,10 @@ module ahs_xing_ctrl_chk (
     end
 
     always @(posedge sort_clk) begin
-        if (sort_hold) begin
+        if (!sort_armed) begin
+            sort_settle <= (&sort_capture_seen) ? sort_settle + 1'b1 : '0;
+        end
+        if (sort_settle == SETTLE_EDGES) begin
             sort_armed <= 1'b1;
         end
         if (!sort_hold) begin
@@ -110,5 +126,7 @@ bind ahs_xing_ctrl ahs_xing_ctrl_chk u_chk (
     .sort_hold           (sort_hold),
     .sort_clear          (sort_clear),
     .link_sees_sort_reset(link_sees_sort_reset),
-    .sort_sees_link_reset(sort_sees_link_reset)
+    .sort_sees_link_reset(sort_sees_link_reset),
+    .link_capture_seen   (link_capture_seen),
+    .sort_capture_seen   (sort_capture_seen)
 );

@@ -377,7 +377,10 @@ module tb_cdc;
     // Reset stimulus
     // ------------------------------------------------------------------------
     task automatic check_hold_rises(input bit link_side);
-        // The hold must be up within three edges of its own clock.
+        // The hold must be up within three edges of its own clock. Counting
+        // starts just after the pin falls, because an edge at the same time
+        // step may or may not see it.
+        #0.001;
         if (link_side) begin
             repeat (4) @(posedge link_clk);
             if (!link_hold) begin
