@@ -44,25 +44,26 @@ module ahs_bank_router #(
     // ------------------------------------------------------------------------
     // Sizes
     // ------------------------------------------------------------------------
-    localparam IDX_W = $clog2(BUCKETS);
-    localparam CNT_W = $clog2(SLOTS) + 1;
-    localparam LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
-    localparam ROW_W = LANES * CNT_W;
-    localparam OUT_W = AHS_OP_W + AHS_SEQ_W + AHS_ENTRY_W;
-    localparam FIFO_AW = 3;
-    localparam FIFO_DEPTH = 1 << FIFO_AW;
-    localparam USED_W = FIFO_AW + 1;
+    // verilog_format: off
+    localparam INDEX_W     = $clog2(BUCKETS);
+    localparam COUNT_W     = $clog2(SLOTS) + 1;
+    localparam LANE_W      = (LANES > 1) ? $clog2(LANES) : 1;
+    localparam ROW_W       = LANES * COUNT_W;
+    localparam OUT_W       = AHS_OP_W + AHS_SEQ_W + AHS_ENTRY_W;
+    localparam FIFO_ADDR_W = 3;
+    localparam FIFO_DEPTH  = 1 << FIFO_ADDR_W;
+    localparam USED_W      = FIFO_ADDR_W + 1;
+    // verilog_format: on
 
     integer              i;
 
     // ------------------------------------------------------------------------
     // Admission credits
     // ------------------------------------------------------------------------
-    // Every operation holds a credit from admission until it leaves the
-    // output FIFO or is dropped, so the FIFO cannot overrun and the stall
-    // from the store never has to reach back into the pipeline. Hits leave
-    // the last credit to tokens, so a write burst under a read does not hold
-    // tok_ready low.
+    // An operation holds a credit from admission until it leaves the output
+    // FIFO or is dropped, so a stall from the store never reaches back into
+    // the pipeline. Hits leave the last credit to tokens, so a write burst
+    // under a read does not hold tok_ready low.
     reg                  alive_q;
     reg     [USED_W-1:0] used_q;
     wire                 room_tok;
@@ -100,7 +101,7 @@ module ahs_bank_router #(
     // Round-robin grant
     // ------------------------------------------------------------------------
     reg [     LANE_W-1:0] last_lane_q;
-    reg [      LANES-1:0] req_above;
+    reg [      LANES-1:0] request_above;
     reg [      LANES-1:0] grant;
     reg [      LANES-1:0] pick;
     reg                   found_any;
@@ -110,10 +111,10 @@ module ahs_bank_router #(
 
     always @(*) begin
         for (i = 0; i < LANES; i = i + 1) begin
-            req_above[i] = in_valid[i] && (i > last_lane_q);
+            request_above[i] = in_valid[i] && (i > last_lane_q);
         end
 
-        pick      = (|req_above) ? req_above : in_valid;
+        pick      = (|request_above) ? request_above : in_valid;
         grant     = {LANES{1'b0}};
         found_any = 1'b0;
         for (i = 0; i < LANES; i = i + 1) begin
@@ -230,7 +231,7 @@ module ahs_bank_router #(
     // Stage 2 : quota row read
     // ------------------------------------------------------------------------
     reg  [      ROW_W-1:0] quota_row_q[0:BUCKETS-1];
-    wire [      IDX_W-1:0] s1_idx;
+    wire [    INDEX_W-1:0] s1_index;
 
     reg                    s2_valid_q;
     reg                    s2_hit_q;
@@ -241,7 +242,7 @@ module ahs_bank_router #(
     reg  [     LANE_W-1:0] s2_lane_q;
     reg  [      ROW_W-1:0] s2_row_q;
 
-    assign s1_idx = s1_seq_q[IDX_W-1:0];
+    assign s1_index = s1_seq_q[INDEX_W-1:0];
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -261,7 +262,7 @@ module ahs_bank_router #(
             s2_seq_q   <= s1_seq_q;
             s2_entry_q <= s1_entry_q;
             s2_lane_q  <= s1_lane_q;
-            s2_row_q   <= quota_row_q[s1_idx];
+            s2_row_q   <= quota_row_q[s1_index];
         end
     end
 
@@ -270,12 +271,13 @@ module ahs_bank_router #(
     // ------------------------------------------------------------------------
     // The row read in stage 2 misses the update made by the operation one
     // ahead, so that update is kept and forwarded on an index match.
-    wire [   IDX_W-1:0] s2_idx;
-    reg                 fwd_valid_q;
-    reg  [   IDX_W-1:0] fwd_idx_q;
-    reg  [   ROW_W-1:0] fwd_row_q;
-    wire [   ROW_W-1:0] row_cur;
-    reg  [   CNT_W-1:0] lane_count;
+    wire [ INDEX_W-1:0] s2_index;
+    reg                 forward_valid_q;
+    reg  [ INDEX_W-1:0] forward_index_q;
+    reg  [   ROW_W-1:0] forward_row_q;
+    wire [   ROW_W-1:0] row_current;
+    wire                forward_hit;
+    reg  [ COUNT_W-1:0] lane_count;
     reg  [   ROW_W-1:0] row_next;
     wire                quota_full;
     wire                s2_live_hit;
@@ -289,9 +291,10 @@ module ahs_bank_router #(
     reg  [AHS_OP_W-1:0] push_op;
     reg  [   LANES-1:0] lane_bit;
 
-    assign s2_idx      = s2_seq_q[IDX_W-1:0];
-    assign row_cur     = (fwd_valid_q && (fwd_idx_q == s2_idx)) ? fwd_row_q : s2_row_q;
-    assign quota_full  = ({{(8 - CNT_W) {1'b0}}, lane_count} >= {1'b0, cfg_quota});
+    assign s2_index    = s2_seq_q[INDEX_W-1:0];
+    assign forward_hit = forward_valid_q && (forward_index_q == s2_index);
+    assign row_current = forward_hit ? forward_row_q : s2_row_q;
+    assign quota_full  = ({{(8 - COUNT_W) {1'b0}}, lane_count} >= {1'b0, cfg_quota});
     assign s2_live_hit = s2_valid_q && s2_hit_q && !s2_late_q;
     assign hit_pass    = s2_live_hit && !quota_full;
     assign hit_quota   = s2_live_hit && quota_full;
@@ -303,22 +306,22 @@ module ahs_bank_router #(
     assign s3_drop     = s2_valid_q && !push;
 
     always @(*) begin
-        lane_count = {CNT_W{1'b0}};
+        lane_count = {COUNT_W{1'b0}};
         lane_bit   = {LANES{1'b0}};
         for (i = 0; i < LANES; i = i + 1) begin
             if (s2_lane_q == i[LANE_W-1:0]) begin
-                lane_count  = row_cur[i*CNT_W+:CNT_W];
+                lane_count  = row_current[i*COUNT_W+:COUNT_W];
                 lane_bit[i] = 1'b1;
             end
         end
 
-        row_next = row_cur;
+        row_next = row_current;
         if (tok_close) begin
             row_next = {ROW_W{1'b0}};
         end else begin
             for (i = 0; i < LANES; i = i + 1) begin
                 if (lane_bit[i]) begin
-                    row_next[i*CNT_W+:CNT_W] = lane_count + 1'b1;
+                    row_next[i*COUNT_W+:COUNT_W] = lane_count + 1'b1;
                 end
             end
         end
@@ -340,19 +343,19 @@ module ahs_bank_router #(
                 quota_row_q[i] <= {ROW_W{1'b0}};
             end
         end else if (row_write) begin
-            quota_row_q[s2_idx] <= row_next;
+            quota_row_q[s2_index] <= row_next;
         end
     end
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            fwd_valid_q <= 1'b0;
-            fwd_idx_q   <= {IDX_W{1'b0}};
-            fwd_row_q   <= {ROW_W{1'b0}};
+            forward_valid_q <= 1'b0;
+            forward_index_q <= {INDEX_W{1'b0}};
+            forward_row_q   <= {ROW_W{1'b0}};
         end else begin
-            fwd_valid_q <= row_write;
-            fwd_idx_q   <= s2_idx;
-            fwd_row_q   <= row_next;
+            forward_valid_q <= row_write;
+            forward_index_q <= s2_index;
+            forward_row_q   <= row_next;
         end
     end
 
@@ -376,21 +379,21 @@ module ahs_bank_router #(
     // ------------------------------------------------------------------------
     // Output FIFO
     // ------------------------------------------------------------------------
-    reg  [OUT_W-1:0] fifo_mem  [0:FIFO_DEPTH-1];
-    reg  [FIFO_AW:0] fifo_wr_q;
-    reg  [FIFO_AW:0] fifo_rd_q;
-    wire [OUT_W-1:0] fifo_head;
+    reg  [    OUT_W-1:0] fifo_mem  [0:FIFO_DEPTH-1];
+    reg  [FIFO_ADDR_W:0] fifo_wr_q;
+    reg  [FIFO_ADDR_W:0] fifo_rd_q;
+    wire [    OUT_W-1:0] fifo_head;
 
     always @(posedge clk) begin
         if (push) begin
-            fifo_mem[fifo_wr_q[FIFO_AW-1:0]] <= {push_op, s2_seq_q, s2_entry_q};
+            fifo_mem[fifo_wr_q[FIFO_ADDR_W-1:0]] <= {push_op, s2_seq_q, s2_entry_q};
         end
     end
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            fifo_wr_q <= {(FIFO_AW + 1) {1'b0}};
-            fifo_rd_q <= {(FIFO_AW + 1) {1'b0}};
+            fifo_wr_q <= {(FIFO_ADDR_W + 1) {1'b0}};
+            fifo_rd_q <= {(FIFO_ADDR_W + 1) {1'b0}};
         end else begin
             if (push) begin
                 fifo_wr_q <= fifo_wr_q + 1'b1;
@@ -401,7 +404,7 @@ module ahs_bank_router #(
         end
     end
 
-    assign fifo_head = fifo_mem[fifo_rd_q[FIFO_AW-1:0]];
+    assign fifo_head = fifo_mem[fifo_rd_q[FIFO_ADDR_W-1:0]];
     assign st_valid  = (fifo_wr_q != fifo_rd_q);
     assign pop       = st_valid && st_ready;
     assign st_op     = fifo_head[OUT_W-1-:AHS_OP_W];

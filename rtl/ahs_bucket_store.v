@@ -53,15 +53,17 @@ module ahs_bucket_store #(
     // ------------------------------------------------------------------------
     // Sizes
     // ------------------------------------------------------------------------
-    localparam IDX_W = $clog2(BUCKETS);
-    localparam SLOT_W = $clog2(SLOTS);
-    localparam CNT_W = SLOT_W + 1;
-    localparam DEPTH = BUCKETS * SLOTS;
-    localparam ADDR_W = IDX_W + SLOT_W;
-    localparam HELD_W = ADDR_W + 1;
-    localparam BANK_SH = $clog2(BANKS);
-    localparam LANE_AW = 4;
-    localparam LANE_DEPTH = 1 << LANE_AW;
+    // verilog_format: off
+    localparam INDEX_W     = $clog2(BUCKETS);
+    localparam SLOT_W      = $clog2(SLOTS);
+    localparam COUNT_W     = SLOT_W + 1;
+    localparam DEPTH       = BUCKETS * SLOTS;
+    localparam ADDR_W      = INDEX_W + SLOT_W;
+    localparam HELD_W      = ADDR_W + 1;
+    localparam BANK_SHIFT  = $clog2(BANKS);
+    localparam LANE_ADDR_W = 4;
+    localparam LANE_DEPTH  = 1 << LANE_ADDR_W;
+    // verilog_format: on
 
     integer i;
 
@@ -76,146 +78,146 @@ module ahs_bucket_store #(
     end
 
     // ------------------------------------------------------------------------
-    // Accept : fill and lost reads
+    // Accept stage : fill and lost reads
     // ------------------------------------------------------------------------
     // The stream and the read command each read the counter arrays in the
     // cycle they are accepted, and the next stage corrects both reads with
     // the updates of the cycle before.
-    reg  [      CNT_W-1:0] fill_q    [0:BUCKETS-1];
+    reg  [    COUNT_W-1:0] fill_q      [0:BUCKETS-1];
     reg  [    BUCKETS-1:0] lost_q;
 
     wire                   st_take;
     wire                   cmd_take;
-    wire [      IDX_W-1:0] st_idx;
-    wire [      IDX_W-1:0] cmd_idx;
+    wire [    INDEX_W-1:0] st_index;
+    wire [    INDEX_W-1:0] cmd_index;
 
-    reg                    a_valid_q;
-    reg  [   AHS_OP_W-1:0] a_op_q;
-    reg  [  AHS_SEQ_W-1:0] a_seq_q;
-    reg  [AHS_ENTRY_W-1:0] a_entry_q;
-    reg  [      CNT_W-1:0] a_fill_q;
-    reg                    a_lost_q;
+    reg                    op_valid_q;
+    reg  [   AHS_OP_W-1:0] op_code_q;
+    reg  [  AHS_SEQ_W-1:0] op_seq_q;
+    reg  [AHS_ENTRY_W-1:0] op_entry_q;
+    reg  [    COUNT_W-1:0] op_fill_q;
+    reg                    op_lost_q;
 
-    reg                    c_valid_q;
-    reg  [      IDX_W-1:0] c_idx_q;
-    reg  [      CNT_W-1:0] c_fill_q;
-    reg                    c_lost_q;
+    reg                    cmd_valid_q;
+    reg  [    INDEX_W-1:0] cmd_index_q;
+    reg  [    COUNT_W-1:0] cmd_fill_q;
+    reg                    cmd_lost_q;
 
-    assign st_take  = st_valid && st_ready;
-    assign cmd_take = rd_cmd_valid && rd_cmd_ready;
-    assign st_idx   = st_seq[IDX_W-1:0];
-    assign cmd_idx  = rd_cmd_seq[IDX_W-1:0];
+    assign st_take   = st_valid && st_ready;
+    assign cmd_take  = rd_cmd_valid && rd_cmd_ready;
+    assign st_index  = st_seq[INDEX_W-1:0];
+    assign cmd_index = rd_cmd_seq[INDEX_W-1:0];
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            a_valid_q <= 1'b0;
-            a_op_q    <= AHS_OP_HIT;
-            a_seq_q   <= {AHS_SEQ_W{1'b0}};
-            a_entry_q <= {AHS_ENTRY_W{1'b0}};
-            a_fill_q  <= {CNT_W{1'b0}};
-            a_lost_q  <= 1'b0;
-            c_valid_q <= 1'b0;
-            c_idx_q   <= {IDX_W{1'b0}};
-            c_fill_q  <= {CNT_W{1'b0}};
-            c_lost_q  <= 1'b0;
+            op_valid_q  <= 1'b0;
+            op_code_q   <= AHS_OP_HIT;
+            op_seq_q    <= {AHS_SEQ_W{1'b0}};
+            op_entry_q  <= {AHS_ENTRY_W{1'b0}};
+            op_fill_q   <= {COUNT_W{1'b0}};
+            op_lost_q   <= 1'b0;
+            cmd_valid_q <= 1'b0;
+            cmd_index_q <= {INDEX_W{1'b0}};
+            cmd_fill_q  <= {COUNT_W{1'b0}};
+            cmd_lost_q  <= 1'b0;
         end else begin
-            a_valid_q <= st_take;
-            a_op_q    <= st_op;
-            a_seq_q   <= st_seq;
-            a_entry_q <= st_entry;
-            a_fill_q  <= fill_q[st_idx];
-            a_lost_q  <= lost_q[st_idx];
-            c_valid_q <= cmd_take;
-            c_idx_q   <= cmd_idx;
-            c_fill_q  <= fill_q[cmd_idx];
-            c_lost_q  <= lost_q[cmd_idx];
+            op_valid_q  <= st_take;
+            op_code_q   <= st_op;
+            op_seq_q    <= st_seq;
+            op_entry_q  <= st_entry;
+            op_fill_q   <= fill_q[st_index];
+            op_lost_q   <= lost_q[st_index];
+            cmd_valid_q <= cmd_take;
+            cmd_index_q <= cmd_index;
+            cmd_fill_q  <= fill_q[cmd_index];
+            cmd_lost_q  <= lost_q[cmd_index];
         end
     end
 
     // ------------------------------------------------------------------------
     // Fill stage
     // ------------------------------------------------------------------------
-    wire [IDX_W-1:0] a_idx;
-    reg              upd_valid_q;
-    reg  [IDX_W-1:0] upd_idx_q;
-    reg  [CNT_W-1:0] upd_fill_q;
-    reg              upd_lost_q;
-    reg              clr_valid_q;
-    reg  [IDX_W-1:0] clr_idx_q;
-    reg  [CNT_W-1:0] op_fill;
-    reg              op_lost;
-    reg  [CNT_W-1:0] cmd_fill;
-    reg              cmd_lost;
-    wire             a_hit;
-    wire             a_full;
-    wire             a_write;
-    wire             a_overflow;
-    wire             a_set_lost;
-    wire             a_close;
-    wire             a_probe;
-    wire [CNT_W-1:0] fill_next;
-    wire             lost_next;
-    wire             op_update;
-    wire             same_idx;
-    wire [CNT_W-1:0] count_now;
-    wire             lost_now;
+    wire [INDEX_W-1:0] op_index;
+    reg                update_valid_q;
+    reg  [INDEX_W-1:0] update_index_q;
+    reg  [COUNT_W-1:0] update_fill_q;
+    reg                update_lost_q;
+    reg                clear_valid_q;
+    reg  [INDEX_W-1:0] clear_index_q;
+    reg  [COUNT_W-1:0] fill_seen;
+    reg                lost_seen;
+    reg  [COUNT_W-1:0] cmd_fill_seen;
+    reg                cmd_lost_seen;
+    wire               op_hit;
+    wire               op_full;
+    wire               op_write;
+    wire               op_overflow;
+    wire               op_set_lost;
+    wire               op_close;
+    wire               op_probe;
+    wire [COUNT_W-1:0] fill_next;
+    wire               lost_next;
+    wire               fill_update;
+    wire               same_index;
+    wire [COUNT_W-1:0] count_now;
+    wire               lost_now;
 
-    assign a_idx = a_seq_q[IDX_W-1:0];
+    assign op_index = op_seq_q[INDEX_W-1:0];
 
     // Forwarding of last cycle's update and clear
     always @(*) begin
-        if (upd_valid_q && (upd_idx_q == a_idx)) begin
-            op_fill = upd_fill_q;
-            op_lost = upd_lost_q;
-        end else if (clr_valid_q && (clr_idx_q == a_idx)) begin
-            op_fill = {CNT_W{1'b0}};
-            op_lost = 1'b0;
+        if (update_valid_q && (update_index_q == op_index)) begin
+            fill_seen = update_fill_q;
+            lost_seen = update_lost_q;
+        end else if (clear_valid_q && (clear_index_q == op_index)) begin
+            fill_seen = {COUNT_W{1'b0}};
+            lost_seen = 1'b0;
         end else begin
-            op_fill = a_fill_q;
-            op_lost = a_lost_q;
+            fill_seen = op_fill_q;
+            lost_seen = op_lost_q;
         end
 
-        if (upd_valid_q && (upd_idx_q == c_idx_q)) begin
-            cmd_fill = upd_fill_q;
-            cmd_lost = upd_lost_q;
-        end else if (clr_valid_q && (clr_idx_q == c_idx_q)) begin
-            cmd_fill = {CNT_W{1'b0}};
-            cmd_lost = 1'b0;
+        if (update_valid_q && (update_index_q == cmd_index_q)) begin
+            cmd_fill_seen = update_fill_q;
+            cmd_lost_seen = update_lost_q;
+        end else if (clear_valid_q && (clear_index_q == cmd_index_q)) begin
+            cmd_fill_seen = {COUNT_W{1'b0}};
+            cmd_lost_seen = 1'b0;
         end else begin
-            cmd_fill = c_fill_q;
-            cmd_lost = c_lost_q;
+            cmd_fill_seen = cmd_fill_q;
+            cmd_lost_seen = cmd_lost_q;
         end
     end
 
-    assign a_hit      = a_valid_q && (a_op_q == AHS_OP_HIT);
-    assign a_full     = op_fill[CNT_W-1];
-    assign a_write    = a_hit && !a_full;
-    assign a_overflow = a_hit && a_full;
-    assign a_set_lost = a_overflow || (a_valid_q && (a_op_q == AHS_OP_LOST));
-    assign a_close    = a_valid_q && (a_op_q == AHS_OP_CLOSE);
-    assign a_probe    = a_valid_q && (a_op_q == AHS_OP_PROBE);
-    assign fill_next  = a_write ? op_fill + 1'b1 : op_fill;
-    assign lost_next  = op_lost || a_set_lost;
-    assign op_update  = a_write || a_set_lost;
+    assign op_hit      = op_valid_q && (op_code_q == AHS_OP_HIT);
+    assign op_full     = fill_seen[COUNT_W-1];
+    assign op_write    = op_hit && !op_full;
+    assign op_overflow = op_hit && op_full;
+    assign op_set_lost = op_overflow || (op_valid_q && (op_code_q == AHS_OP_LOST));
+    assign op_close    = op_valid_q && (op_code_q == AHS_OP_CLOSE);
+    assign op_probe    = op_valid_q && (op_code_q == AHS_OP_PROBE);
+    assign fill_next   = op_write ? fill_seen + 1'b1 : fill_seen;
+    assign lost_next   = lost_seen || op_set_lost;
+    assign fill_update = op_write || op_set_lost;
 
     // A write in the cycle of the read command of its index is ordered
     // first, so the count and lost flag returned include it.
-    assign same_idx   = c_valid_q && a_valid_q && (c_idx_q == a_idx);
-    assign count_now  = same_idx ? fill_next : cmd_fill;
-    assign lost_now   = same_idx ? lost_next : cmd_lost;
+    assign same_index  = cmd_valid_q && op_valid_q && (cmd_index_q == op_index);
+    assign count_now   = same_index ? fill_next : cmd_fill_seen;
+    assign lost_now    = same_index ? lost_next : cmd_lost_seen;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             for (i = 0; i < BUCKETS; i = i + 1) begin
-                fill_q[i] <= {CNT_W{1'b0}};
+                fill_q[i] <= {COUNT_W{1'b0}};
             end
             lost_q <= {BUCKETS{1'b0}};
         end else begin
             for (i = 0; i < BUCKETS; i = i + 1) begin
-                if (c_valid_q && (c_idx_q == i[IDX_W-1:0])) begin
-                    fill_q[i] <= {CNT_W{1'b0}};
+                if (cmd_valid_q && (cmd_index_q == i[INDEX_W-1:0])) begin
+                    fill_q[i] <= {COUNT_W{1'b0}};
                     lost_q[i] <= 1'b0;
-                end else if (op_update && (a_idx == i[IDX_W-1:0])) begin
+                end else if (fill_update && (op_index == i[INDEX_W-1:0])) begin
                     fill_q[i] <= fill_next;
                     lost_q[i] <= lost_next;
                 end
@@ -225,33 +227,33 @@ module ahs_bucket_store #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            upd_valid_q <= 1'b0;
-            upd_idx_q   <= {IDX_W{1'b0}};
-            upd_fill_q  <= {CNT_W{1'b0}};
-            upd_lost_q  <= 1'b0;
-            clr_valid_q <= 1'b0;
-            clr_idx_q   <= {IDX_W{1'b0}};
+            update_valid_q <= 1'b0;
+            update_index_q <= {INDEX_W{1'b0}};
+            update_fill_q  <= {COUNT_W{1'b0}};
+            update_lost_q  <= 1'b0;
+            clear_valid_q  <= 1'b0;
+            clear_index_q  <= {INDEX_W{1'b0}};
         end else begin
-            upd_valid_q <= op_update && !same_idx;
-            upd_idx_q   <= a_idx;
-            upd_fill_q  <= fill_next;
-            upd_lost_q  <= lost_next;
-            clr_valid_q <= c_valid_q;
-            clr_idx_q   <= c_idx_q;
+            update_valid_q <= fill_update && !same_index;
+            update_index_q <= op_index;
+            update_fill_q  <= fill_next;
+            update_lost_q  <= lost_next;
+            clear_valid_q  <= cmd_valid_q;
+            clear_index_q  <= cmd_index_q;
         end
     end
 
     // Lane of the entry's link
-    wire [AHS_LINK_W-1:0] a_link;
-    wire [AHS_LINK_W-1:0] a_lane;
-    reg  [     LANES-1:0] a_lane_bit;
+    wire [AHS_LINK_W-1:0] op_link;
+    wire [AHS_LINK_W-1:0] op_lane;
+    reg  [     LANES-1:0] op_lane_bit;
 
-    assign a_link = a_entry_q[AHS_ENTRY_W-1-:AHS_LINK_W];
-    assign a_lane = a_link >> BANK_SH;
+    assign op_link = op_entry_q[AHS_ENTRY_W-1-:AHS_LINK_W];
+    assign op_lane = op_link >> BANK_SHIFT;
 
     always @(*) begin
         for (i = 0; i < LANES; i = i + 1) begin
-            a_lane_bit[i] = (a_lane == i[AHS_LINK_W-1:0]);
+            op_lane_bit[i] = (op_lane == i[AHS_LINK_W-1:0]);
         end
     end
 
@@ -263,8 +265,8 @@ module ahs_bucket_store #(
             ev_stored_q   <= {LANES{1'b0}};
             ev_overflow_q <= {LANES{1'b0}};
         end else begin
-            ev_stored_q   <= a_write ? a_lane_bit : {LANES{1'b0}};
-            ev_overflow_q <= a_overflow ? a_lane_bit : {LANES{1'b0}};
+            ev_stored_q   <= op_write ? op_lane_bit : {LANES{1'b0}};
+            ev_overflow_q <= op_overflow ? op_lane_bit : {LANES{1'b0}};
         end
     end
 
@@ -282,7 +284,7 @@ module ahs_bucket_store #(
     wire [AHS_SEQ_W-1:0] newest_diff;
     wire                 at_or_after;
 
-    assign newest_diff = a_seq_q - newest_seq_q;
+    assign newest_diff = op_seq_q - newest_seq_q;
     assign at_or_after = !newest_diff[AHS_SEQ_W-1];
 
     always @(posedge clk or negedge rst_n) begin
@@ -293,14 +295,14 @@ module ahs_bucket_store #(
             newest_valid_q <= 1'b0;
             newest_seq_q   <= {AHS_SEQ_W{1'b0}};
         end else begin
-            close_valid_q <= a_close;
-            close_seq_q   <= a_seq_q;
-            probe_valid_q <= a_probe;
+            close_valid_q <= op_close;
+            close_seq_q   <= op_seq_q;
+            probe_valid_q <= op_probe;
 
-            if (a_write && (!newest_valid_q || at_or_after)) begin
+            if (op_write && (!newest_valid_q || at_or_after)) begin
                 newest_valid_q <= 1'b1;
-                newest_seq_q   <= a_seq_q;
-            end else if (a_close && at_or_after) begin
+                newest_seq_q   <= op_seq_q;
+            end else if (op_close && at_or_after) begin
                 newest_valid_q <= 1'b0;
             end
         end
@@ -315,45 +317,47 @@ module ahs_bucket_store #(
     // ------------------------------------------------------------------------
     // Read engine
     // ------------------------------------------------------------------------
-    reg               rd_pend_q;
-    reg               rd_count_valid_q;
-    reg  [ CNT_W-1:0] rd_count_q;
-    reg               rd_lost_q;
-    reg  [ IDX_W-1:0] rd_idx_q;
-    reg  [ CNT_W-1:0] rd_left_q;
-    reg  [SLOT_W-1:0] rd_slot_q;
-    reg               rd_zero_q;
-    reg               rd_turn_q;
-    reg               port_rd_q;
-    reg               port_last_q;
-    reg               rdata_valid_q;
-    reg               rdata_last_q;
-    reg               rd_done_q;
-    reg  [ LANE_AW:0] lane_space_q;
-    wire [       6:0] rd_count_ext;
-    wire              rd_active;
-    wire              rd_go;
-    wire              read_end;
-    wire              lane_pop;
+    reg                  rd_pending_q;
+    reg                  rd_count_valid_q;
+    reg  [  COUNT_W-1:0] rd_count_q;
+    reg                  rd_lost_q;
+    reg  [  INDEX_W-1:0] rd_index_q;
+    reg  [  COUNT_W-1:0] rd_left_q;
+    reg  [   SLOT_W-1:0] rd_slot_q;
+    reg                  rd_zero_q;
+    reg                  rd_turn_q;
+    reg                  port_rd_q;
+    reg                  port_last_q;
+    reg                  rdata_valid_q;
+    reg                  rdata_last_q;
+    reg                  rd_done_q;
+    reg  [LANE_ADDR_W:0] lane_space_q;
+    wire [          6:0] rd_count_ext;
+    wire                 rd_left_any;
+    wire                 lane_room;
+    wire                 rd_active;
+    wire                 rd_go;
+    wire                 read_end;
+    wire                 lane_pop;
 
     // Reads take the SRAM cycles that the fill stage leaves free. While a
     // read is under way every other stream cycle is refused, so a bucket of
     // n hits needs at most 2n SRAM cycles under a write burst.
-    assign rd_active = c_valid_q || (rd_left_q != {CNT_W{1'b0}});
-    assign rd_go     = (rd_left_q != {CNT_W{1'b0}}) && !a_write
-                       && (lane_space_q != {(LANE_AW + 1) {1'b0}});
-    assign read_end = (rdata_valid_q && rdata_last_q) || rd_zero_q;
-    assign st_ready  = alive_q && !(rd_active && rd_turn_q
-                       && (lane_space_q != {(LANE_AW + 1) {1'b0}}));
+    assign rd_left_any = (rd_left_q != {COUNT_W{1'b0}});
+    assign lane_room   = (lane_space_q != {(LANE_ADDR_W + 1) {1'b0}});
+    assign rd_active   = cmd_valid_q || rd_left_any;
+    assign rd_go       = rd_left_any && !op_write && lane_room;
+    assign read_end    = (rdata_valid_q && rdata_last_q) || rd_zero_q;
+    assign st_ready    = alive_q && !(rd_active && rd_turn_q && lane_room);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            rd_pend_q        <= 1'b0;
+            rd_pending_q     <= 1'b0;
             rd_count_valid_q <= 1'b0;
-            rd_count_q       <= {CNT_W{1'b0}};
+            rd_count_q       <= {COUNT_W{1'b0}};
             rd_lost_q        <= 1'b0;
-            rd_idx_q         <= {IDX_W{1'b0}};
-            rd_left_q        <= {CNT_W{1'b0}};
+            rd_index_q       <= {INDEX_W{1'b0}};
+            rd_left_q        <= {COUNT_W{1'b0}};
             rd_slot_q        <= {SLOT_W{1'b0}};
             rd_zero_q        <= 1'b0;
             rd_turn_q        <= 1'b0;
@@ -365,17 +369,17 @@ module ahs_bucket_store #(
         end else begin
             // command and count
             if (cmd_take) begin
-                rd_pend_q <= 1'b1;
+                rd_pending_q <= 1'b1;
             end else if (read_end) begin
-                rd_pend_q <= 1'b0;
+                rd_pending_q <= 1'b0;
             end
 
-            rd_count_valid_q <= c_valid_q;
-            rd_zero_q        <= c_valid_q && (count_now == {CNT_W{1'b0}});
-            if (c_valid_q) begin
+            rd_count_valid_q <= cmd_valid_q;
+            rd_zero_q        <= cmd_valid_q && (count_now == {COUNT_W{1'b0}});
+            if (cmd_valid_q) begin
                 rd_count_q <= count_now;
                 rd_lost_q  <= lost_now;
-                rd_idx_q   <= c_idx_q;
+                rd_index_q <= cmd_index_q;
                 rd_left_q  <= count_now;
                 rd_slot_q  <= {SLOT_W{1'b0}};
             end else if (rd_go) begin
@@ -392,22 +396,22 @@ module ahs_bucket_store #(
 
             // read data tracking
             port_rd_q     <= rd_go;
-            port_last_q   <= rd_go && (rd_left_q == {{(CNT_W - 1) {1'b0}}, 1'b1});
+            port_last_q   <= rd_go && (rd_left_q == {{(COUNT_W - 1) {1'b0}}, 1'b1});
             rdata_valid_q <= port_rd_q;
             rdata_last_q  <= port_last_q;
             rd_done_q     <= read_end;
         end
     end
 
-    assign rd_cmd_ready   = alive_q && !rd_pend_q;
+    assign rd_cmd_ready   = alive_q && !rd_pending_q;
     assign rd_count_valid = rd_count_valid_q;
     assign rd_count       = rd_count_ext;
     assign rd_lost        = rd_lost_q;
     assign rd_done        = rd_done_q;
 
     generate
-        if (CNT_W < 7) begin : g_count_pad
-            assign rd_count_ext = {{(7 - CNT_W) {1'b0}}, rd_count_q};
+        if (COUNT_W < 7) begin : g_count_pad
+            assign rd_count_ext = {{(7 - COUNT_W) {1'b0}}, rd_count_q};
         end else begin : g_count_full
             assign rd_count_ext = rd_count_q;
         end
@@ -422,8 +426,8 @@ module ahs_bucket_store #(
         if (!rst_n) begin
             held_q <= {HELD_W{1'b0}};
         end else begin
-            held_q <= held_q + {{(HELD_W - 1) {1'b0}}, a_write}
-                             - (rd_done_q ? {{(HELD_W - CNT_W) {1'b0}}, rd_count_q}
+            held_q <= held_q + {{(HELD_W - 1) {1'b0}}, op_write}
+                             - (rd_done_q ? {{(HELD_W - COUNT_W) {1'b0}}, rd_count_q}
                                           : {HELD_W{1'b0}});
         end
     end
@@ -444,17 +448,17 @@ module ahs_bucket_store #(
             ram_en_q <= 1'b0;
             ram_we_q <= 1'b0;
         end else begin
-            ram_en_q <= a_write || rd_go;
-            ram_we_q <= a_write;
+            ram_en_q <= op_write || rd_go;
+            ram_we_q <= op_write;
         end
     end
 
     always @(posedge clk) begin
-        if (a_write) begin
-            ram_addr_q  <= {a_idx, op_fill[SLOT_W-1:0]};
-            ram_wdata_q <= a_entry_q;
+        if (op_write) begin
+            ram_addr_q  <= {op_index, fill_seen[SLOT_W-1:0]};
+            ram_wdata_q <= op_entry_q;
         end else if (rd_go) begin
-            ram_addr_q <= {rd_idx_q, rd_slot_q};
+            ram_addr_q <= {rd_index_q, rd_slot_q};
         end
     end
 
@@ -476,24 +480,24 @@ module ahs_bucket_store #(
     // Space is reserved when a read is issued, so data in flight from the
     // SRAM always finds room.
     reg [AHS_ENTRY_W-1:0] lane_mem  [0:LANE_DEPTH-1];
-    reg [      LANE_AW:0] lane_wr_q;
-    reg [      LANE_AW:0] lane_rd_q;
+    reg [  LANE_ADDR_W:0] lane_wr_q;
+    reg [  LANE_ADDR_W:0] lane_rd_q;
 
     assign lane_valid = (lane_wr_q != lane_rd_q);
     assign lane_pop   = lane_valid && lane_ready;
-    assign lane_entry = lane_mem[lane_rd_q[LANE_AW-1:0]];
+    assign lane_entry = lane_mem[lane_rd_q[LANE_ADDR_W-1:0]];
 
     always @(posedge clk) begin
         if (rdata_valid_q) begin
-            lane_mem[lane_wr_q[LANE_AW-1:0]] <= ram_rdata;
+            lane_mem[lane_wr_q[LANE_ADDR_W-1:0]] <= ram_rdata;
         end
     end
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            lane_wr_q    <= {(LANE_AW + 1) {1'b0}};
-            lane_rd_q    <= {(LANE_AW + 1) {1'b0}};
-            lane_space_q <= LANE_DEPTH[LANE_AW:0];
+            lane_wr_q    <= {(LANE_ADDR_W + 1) {1'b0}};
+            lane_rd_q    <= {(LANE_ADDR_W + 1) {1'b0}};
+            lane_space_q <= LANE_DEPTH[LANE_ADDR_W:0];
         end else begin
             if (rdata_valid_q) begin
                 lane_wr_q <= lane_wr_q + 1'b1;
@@ -501,12 +505,12 @@ module ahs_bucket_store #(
             if (lane_pop) begin
                 lane_rd_q <= lane_rd_q + 1'b1;
             end
-            lane_space_q <= lane_space_q + {{LANE_AW{1'b0}}, lane_pop} - {{LANE_AW{1'b0}}, rd_go};
+            lane_space_q <= lane_space_q + {{LANE_ADDR_W{1'b0}}, lane_pop} - {{LANE_ADDR_W{1'b0}}, rd_go};
         end
     end
 
     // Upper sequence bits of a read command are not needed to address
     // the bank.
-    wire unused_cmd_bits = ^rd_cmd_seq[AHS_SEQ_W-1:IDX_W];
+    wire unused_cmd_bits = ^rd_cmd_seq[AHS_SEQ_W-1:INDEX_W];
 
 endmodule

@@ -16,15 +16,17 @@ module ahs_sp_ram #(
     // ------------------------------------------------------------------------
     // Geometry
     // ------------------------------------------------------------------------
-    localparam ADDR_W = $clog2(DEPTH);
-    localparam FLOP_BITS = 4096;
+    // verilog_format: off
+    localparam ADDR_W      = $clog2(DEPTH);
+    localparam FLOP_BITS   = 4096;
     localparam MACRO_DEPTH = 2048;
-    localparam MACRO_AW = 11;
+    localparam MACRO_AW    = 11;
     localparam MACRO_WIDTH = 39;
-    localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam PAD_W = COLS * MACRO_WIDTH;
-    localparam SEL_W = (ADDR_W > MACRO_AW) ? ADDR_W - MACRO_AW : 1;
+    localparam ROWS        = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam COLS        = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam PAD_W       = COLS * MACRO_WIDTH;
+    localparam SEL_W       = (ADDR_W > MACRO_AW) ? ADDR_W - MACRO_AW : 1;
+    // verilog_format: on
 
     genvar row;
     genvar col;
@@ -65,8 +67,8 @@ module ahs_sp_ram #(
             wire    [ROWS*PAD_W-1:0] macro_rdata;
             /* verilator lint_on UNUSEDSIGNAL */
             wire    [      ROWS-1:0] row_hit;
-            wire    [     SEL_W-1:0] addr_sel;
-            reg     [     SEL_W-1:0] rd_sel_q;
+            wire    [     SEL_W-1:0] row_select;
+            reg     [     SEL_W-1:0] read_row_q;
             reg     [     WIDTH-1:0] rdata_mux;
             integer                  r;
 
@@ -90,13 +92,13 @@ module ahs_sp_ram #(
             end
 
             if (ADDR_W > MACRO_AW) begin : g_deep
-                assign addr_sel = addr[ADDR_W-1:MACRO_AW];
+                assign row_select = addr[ADDR_W-1:MACRO_AW];
             end else begin : g_shallow
-                assign addr_sel = {SEL_W{1'b0}};
+                assign row_select = {SEL_W{1'b0}};
             end
 
             for (row = 0; row < ROWS; row = row + 1) begin : g_row
-                assign row_hit[row] = (addr_sel == row);
+                assign row_hit[row] = (row_select == row);
 
                 for (col = 0; col < COLS; col = col + 1) begin : g_col
                     fakeram7_2048x39 u_macro (
@@ -110,17 +112,18 @@ module ahs_sp_ram #(
                 end
             end
 
-            // Row select of the last read
+            // Row select of the last read. The macro drives rd_out for one
+            // cycle after a read only, so rdata is valid in that cycle alone.
             always @(posedge clk) begin
                 if (en && !we) begin
-                    rd_sel_q <= addr_sel;
+                    read_row_q <= row_select;
                 end
             end
 
             always @(*) begin
                 rdata_mux = {WIDTH{1'b0}};
                 for (r = 0; r < ROWS; r = r + 1) begin
-                    if (rd_sel_q == r[SEL_W-1:0]) begin
+                    if (read_row_q == r[SEL_W-1:0]) begin
                         rdata_mux = macro_rdata[r*PAD_W+:WIDTH];
                     end
                 end

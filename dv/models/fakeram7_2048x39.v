@@ -10,7 +10,12 @@ module fakeram7_2048x39 (
     output reg  [38:0] rd_out
 );
 
-    reg [38:0] mem[0:2047];
+    // verilog_format: off
+    localparam WIDTH = 39;
+    localparam DEPTH = 2048;
+    // verilog_format: on
+
+    reg [WIDTH-1:0] mem[0:DEPTH-1];
 
     // Write cycle
     always @(posedge clk) begin
@@ -19,11 +24,14 @@ module fakeram7_2048x39 (
         end
     end
 
-    // rd_out keeps the last read word through write and idle cycles, so a
-    // write never drives X or stale write data onto the read bus.
+    // The macro drives rd_out at every clock edge, so the word is valid only
+    // in the cycle after its read. Write and idle cycles drive X here, so a
+    // design that samples the bus later fails in simulation.
     always @(posedge clk) begin
         if (ce_in && !we_in) begin
             rd_out <= mem[addr_in];
+        end else begin
+            rd_out <= {WIDTH{1'bx}};
         end
     end
 

@@ -24,18 +24,34 @@ module ahs_bank_router_chk #(
     input wire [LANES*($clog2(SLOTS)+1)-1:0] row_next
 );
 
-    localparam CNT_W = $clog2(SLOTS) + 1;
-    localparam FIFO_DEPTH = 8;
-    localparam [1:0] OP_HIT = 2'd0;
-    localparam [1:0] OP_LOST = 2'd1;
-    localparam [1:0] OP_CLOSE = 2'd2;
+    // verilog_format: off
+    localparam       COUNT_W    = $clog2(SLOTS) + 1;
+    localparam       FIFO_DEPTH = 8;
+    localparam [1:0] OP_HIT     = 2'd0;
+    localparam [1:0] OP_LOST    = 2'd1;
+    localparam [1:0] OP_CLOSE   = 2'd2;
+    // verilog_format: on
 
     // ------------------------------------------------------------------------
     // Checker state
     // ------------------------------------------------------------------------
     // Checks start one cycle after reset ends. Verilator would flag
     // rst_n as both synchronous and asynchronous if properties sampled it.
-    reg active_q;
+    // A flop that starts inside a reset with no falling edge in simulation
+    // is cleared only at its first clock edge, so no check runs at that edge.
+    reg  armed_q;
+    reg  active_q;
+    wire checking;
+
+    initial begin
+        armed_q = 1'b0;
+    end
+
+    always @(posedge clk) begin
+        armed_q <= 1'b1;
+    end
+
+    assign checking = armed_q && active_q;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -100,7 +116,7 @@ module ahs_bank_router_chk #(
     always @(*) begin
         counts_ok = 1'b1;
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-            if (row_next[lane*CNT_W+:CNT_W] > SLOTS) begin
+            if (row_next[lane*COUNT_W+:COUNT_W] > SLOTS) begin
                 counts_ok = 1'b0;
             end
         end
@@ -110,7 +126,7 @@ module ahs_bank_router_chk #(
     // properties
 `ifdef FORMAL
     always @(posedge clk) begin
-        if (active_q) begin
+        if (checking) begin
             assert (!tok_valid || tok_ready);
             assert (!tok_valid || (in_ready == {LANES{1'b0}}));
             assert (grant_extra == {LANES{1'b0}});
@@ -121,7 +137,7 @@ module ahs_bank_router_chk #(
             assert (!row_write || counts_ok);
             assert (!st_hit_or_lost || after_close);
             assert (event_extra == {(2 * LANES) {1'b0}});
-        end else begin
+        end else if (armed_q) begin
             assert (!tok_ready && (in_ready == {LANES{1'b0}}) && !st_valid);
         end
     end
@@ -131,46 +147,46 @@ module ahs_bank_router_chk #(
     // Handshakes
     // ------------------------------------------------------------------------
     a_tok_only_when_ready :
-    assert property (@(posedge clk) disable iff (!active_q) tok_valid |-> tok_ready);
+    assert property (@(posedge clk) disable iff (!checking) tok_valid |-> tok_ready);
 
     a_tok_blocks_lanes :
-    assert property (@(posedge clk) disable iff (!active_q)
+    assert property (@(posedge clk) disable iff (!checking)
         tok_valid |-> (in_ready == {LANES{1'b0}}));
 
     a_one_lane_granted :
-    assert property (@(posedge clk) disable iff (!active_q) grant_extra == {LANES{1'b0}});
+    assert property (@(posedge clk) disable iff (!checking) grant_extra == {LANES{1'b0}});
 
     a_grant_has_request :
-    assert property (@(posedge clk) disable iff (!active_q)
+    assert property (@(posedge clk) disable iff (!checking)
         (in_ready & ~in_valid) == {LANES{1'b0}});
 
     a_st_stable :
-    assert property (@(posedge clk) disable iff (!active_q)
+    assert property (@(posedge clk) disable iff (!checking)
         st_wait_q |-> st_valid && (st_word == st_word_q));
 
     // active_q is low in reset and in the first cycle after it
     a_not_ready_in_reset :
     assert property (@(posedge clk)
-        !active_q |-> !tok_ready && (in_ready == {LANES{1'b0}}) && !st_valid);
+        armed_q && !active_q |-> !tok_ready && (in_ready == {LANES{1'b0}}) && !st_valid);
 
     // ------------------------------------------------------------------------
     // Credits, quota and order
     // ------------------------------------------------------------------------
     a_credit_bound :
-    assert property (@(posedge clk) disable iff (!active_q) used <= FIFO_DEPTH);
+    assert property (@(posedge clk) disable iff (!checking) used <= FIFO_DEPTH);
 
     a_quota_bound :
-    assert property (@(posedge clk) disable iff (!active_q) row_write |-> counts_ok);
+    assert property (@(posedge clk) disable iff (!checking) row_write |-> counts_ok);
 
     a_quota_setting :
-    assert property (@(posedge clk) disable iff (!active_q)
+    assert property (@(posedge clk) disable iff (!checking)
         cfg_quota != 7'd0 && cfg_quota <= SLOTS);
 
     a_no_hit_behind_close :
-    assert property (@(posedge clk) disable iff (!active_q) st_hit_or_lost |-> after_close);
+    assert property (@(posedge clk) disable iff (!checking) st_hit_or_lost |-> after_close);
 
     a_events_one_hot :
-    assert property (@(posedge clk) disable iff (!active_q) event_extra == {(2 * LANES) {1'b0}});
+    assert property (@(posedge clk) disable iff (!checking) event_extra == {(2 * LANES) {1'b0}});
 
 `endif
 

@@ -33,17 +33,33 @@ module ahs_bucket_store_chk #(
     input wire [            4:0] lane_level
 );
 
-    localparam IDX_W = $clog2(BUCKETS);
-    localparam LANE_DEPTH = 16;
-    localparam [1:0] OP_HIT = 2'd0;
-    localparam [1:0] OP_CLOSE = 2'd2;
+    // verilog_format: off
+    localparam       INDEX_W    = $clog2(BUCKETS);
+    localparam       LANE_DEPTH = 16;
+    localparam [1:0] OP_HIT     = 2'd0;
+    localparam [1:0] OP_CLOSE   = 2'd2;
+    // verilog_format: on
 
     // ------------------------------------------------------------------------
     // Checker state
     // ------------------------------------------------------------------------
     // Checks start one cycle after reset ends. Verilator would flag
     // rst_n as both synchronous and asynchronous if properties sampled it.
-    reg active_q;
+    // A flop that starts inside a reset with no falling edge in simulation
+    // is cleared only at its first clock edge, so no check runs at that edge.
+    reg  armed_q;
+    reg  active_q;
+    wire checking;
+
+    initial begin
+        armed_q = 1'b0;
+    end
+
+    always @(posedge clk) begin
+        armed_q <= 1'b1;
+    end
+
+    assign checking = armed_q && active_q;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -58,19 +74,19 @@ module ahs_bucket_store_chk #(
     reg     [BUCKETS-1:0] closed_q;
     reg     [BUCKETS-1:0] closed_next;
     reg                   reading_q;
-    reg     [  IDX_W-1:0] reading_idx_q;
+    reg     [INDEX_W-1:0] reading_index_q;
     reg     [        6:0] count_q;
     reg     [        6:0] pushed_q;
     wire                  st_take;
     wire                  cmd_take;
-    wire    [  IDX_W-1:0] st_idx;
-    wire    [  IDX_W-1:0] cmd_idx;
+    wire    [INDEX_W-1:0] st_index;
+    wire    [INDEX_W-1:0] cmd_index;
     wire                  st_hit;
     wire                  write_allowed;
     integer               b;
 
     // Upper sequence bits do not select an index
-    wire                  unused_seq_bits = ^{st_seq[29:IDX_W], rd_cmd_seq[29:IDX_W]};
+    wire                  unused_seq_bits = ^{st_seq[29:INDEX_W], rd_cmd_seq[29:INDEX_W]};
 
     // Bits left once the lowest set bit is taken away
     wire    [2*LANES-1:0] event_extra;
@@ -78,10 +94,10 @@ module ahs_bucket_store_chk #(
     assign event_extra   = {ev_overflow, ev_stored} & ({ev_overflow, ev_stored} - 1'b1);
     assign st_take       = st_valid && st_ready;
     assign cmd_take      = rd_cmd_valid && rd_cmd_ready;
-    assign st_idx        = st_seq[IDX_W-1:0];
-    assign cmd_idx       = rd_cmd_seq[IDX_W-1:0];
+    assign st_index      = st_seq[INDEX_W-1:0];
+    assign cmd_index     = rd_cmd_seq[INDEX_W-1:0];
     assign st_hit        = st_take && (st_op == OP_HIT);
-    assign write_allowed = !closed_q[st_idx] && !(reading_q && (reading_idx_q == st_idx));
+    assign write_allowed = !closed_q[st_index] && !(reading_q && (reading_index_q == st_index));
 
     // Lane entry held under backpressure
     reg        lane_wait_q;
@@ -102,9 +118,9 @@ module ahs_bucket_store_chk #(
     always @(*) begin
         closed_next = closed_q;
         for (b = 0; b < BUCKETS; b = b + 1) begin
-            if (cmd_take && (cmd_idx == b[IDX_W-1:0])) begin
+            if (cmd_take && (cmd_index == b[INDEX_W-1:0])) begin
                 closed_next[b] = 1'b0;
-            end else if (st_take && (st_op == OP_CLOSE) && (st_idx == b[IDX_W-1:0])) begin
+            end else if (st_take && (st_op == OP_CLOSE) && (st_index == b[INDEX_W-1:0])) begin
                 closed_next[b] = 1'b1;
             end
         end
@@ -112,18 +128,18 @@ module ahs_bucket_store_chk #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            closed_q      <= {BUCKETS{1'b0}};
-            reading_q     <= 1'b0;
-            reading_idx_q <= {IDX_W{1'b0}};
-            count_q       <= 7'd0;
-            pushed_q      <= 7'd0;
+            closed_q        <= {BUCKETS{1'b0}};
+            reading_q       <= 1'b0;
+            reading_index_q <= {INDEX_W{1'b0}};
+            count_q         <= 7'd0;
+            pushed_q        <= 7'd0;
         end else begin
             closed_q <= closed_next;
 
             if (cmd_take) begin
-                reading_q     <= 1'b1;
-                reading_idx_q <= cmd_idx;
-                pushed_q      <= 7'd0;
+                reading_q       <= 1'b1;
+                reading_index_q <= cmd_index;
+                pushed_q        <= 7'd0;
             end else begin
                 if (rd_done) begin
                     reading_q <= 1'b0;
@@ -143,7 +159,7 @@ module ahs_bucket_store_chk #(
     // properties
 `ifdef FORMAL
     always @(posedge clk) begin
-        if (active_q) begin
+        if (checking) begin
             assert (!rd_cmd_valid || rd_cmd_ready);
             assert (!rd_done || reading_q);
             assert (!rd_done || rd_cmd_ready);
@@ -158,7 +174,7 @@ module ahs_bucket_store_chk #(
             assert (!(close_valid && probe_valid));
             assert (event_extra == {(2 * LANES) {1'b0}});
             assert (!(ram_en && !ram_we) || reading_q);
-        end else begin
+        end else if (armed_q) begin
             assert (!st_ready && !rd_cmd_ready && !lane_valid);
         end
     end
@@ -168,60 +184,60 @@ module ahs_bucket_store_chk #(
     // Handshakes
     // ------------------------------------------------------------------------
     a_cmd_only_when_ready :
-    assert property (@(posedge clk) disable iff (!active_q) rd_cmd_valid |-> rd_cmd_ready);
+    assert property (@(posedge clk) disable iff (!checking) rd_cmd_valid |-> rd_cmd_ready);
 
     a_count_latency :
-    assert property (@(posedge clk) disable iff (!active_q) cmd_take |-> ##2 rd_count_valid);
+    assert property (@(posedge clk) disable iff (!checking) cmd_take |-> ##2 rd_count_valid);
 
     a_count_only_after_cmd :
-    assert property (@(posedge clk) disable iff (!active_q) rd_count_valid |-> $past(cmd_take, 2));
+    assert property (@(posedge clk) disable iff (!checking) rd_count_valid |-> $past(cmd_take, 2));
 
     a_done_only_when_reading :
-    assert property (@(posedge clk) disable iff (!active_q) rd_done |-> reading_q);
+    assert property (@(posedge clk) disable iff (!checking) rd_done |-> reading_q);
 
     a_ready_after_done :
-    assert property (@(posedge clk) disable iff (!active_q) rd_done |-> rd_cmd_ready);
+    assert property (@(posedge clk) disable iff (!checking) rd_done |-> rd_cmd_ready);
 
     a_lane_stable :
-    assert property (@(posedge clk) disable iff (!active_q)
+    assert property (@(posedge clk) disable iff (!checking)
         lane_wait_q |-> lane_valid && (lane_entry == lane_entry_q));
 
     // active_q is low in reset and in the first cycle after it
     a_not_ready_in_reset :
-    assert property (@(posedge clk) !active_q |-> !st_ready && !rd_cmd_ready && !lane_valid);
+    assert property (@(posedge clk) armed_q && !active_q |-> !st_ready && !rd_cmd_ready && !lane_valid);
 
     // ------------------------------------------------------------------------
     // Fill, order and lane FIFO
     // ------------------------------------------------------------------------
     a_fill_bound :
-    assert property (@(posedge clk) disable iff (!active_q) fill_write |-> fill_value <= SLOTS);
+    assert property (@(posedge clk) disable iff (!checking) fill_write |-> fill_value <= SLOTS);
 
     a_count_bound :
-    assert property (@(posedge clk) disable iff (!active_q) rd_count_valid |-> rd_count <= SLOTS);
+    assert property (@(posedge clk) disable iff (!checking) rd_count_valid |-> rd_count <= SLOTS);
 
     a_no_write_after_close :
-    assert property (@(posedge clk) disable iff (!active_q) st_hit |-> write_allowed);
+    assert property (@(posedge clk) disable iff (!checking) st_hit |-> write_allowed);
 
     a_lane_no_overflow :
-    assert property (@(posedge clk) disable iff (!active_q) lane_push |-> lane_level < LANE_DEPTH);
+    assert property (@(posedge clk) disable iff (!checking) lane_push |-> lane_level < LANE_DEPTH);
 
     a_lane_level :
-    assert property (@(posedge clk) disable iff (!active_q) lane_level <= LANE_DEPTH);
+    assert property (@(posedge clk) disable iff (!checking) lane_level <= LANE_DEPTH);
 
     a_done_after_all_data :
-    assert property (@(posedge clk) disable iff (!active_q) rd_done |-> pushed_q == count_q);
+    assert property (@(posedge clk) disable iff (!checking) rd_done |-> pushed_q == count_q);
 
     a_no_read_data_outside_read :
-    assert property (@(posedge clk) disable iff (!active_q) lane_push |-> reading_q);
+    assert property (@(posedge clk) disable iff (!checking) lane_push |-> reading_q);
 
     a_one_token_result :
-    assert property (@(posedge clk) disable iff (!active_q) !(close_valid && probe_valid));
+    assert property (@(posedge clk) disable iff (!checking) !(close_valid && probe_valid));
 
     a_events_one_hot :
-    assert property (@(posedge clk) disable iff (!active_q) event_extra == {(2 * LANES) {1'b0}});
+    assert property (@(posedge clk) disable iff (!checking) event_extra == {(2 * LANES) {1'b0}});
 
     a_read_only_under_command :
-    assert property (@(posedge clk) disable iff (!active_q) ram_en && !ram_we |-> reading_q);
+    assert property (@(posedge clk) disable iff (!checking) ram_en && !ram_we |-> reading_q);
 
 `endif
 
@@ -251,7 +267,7 @@ bind ahs_bucket_store ahs_bucket_store_chk #(
     .lane_ready    (lane_ready),
     .ev_overflow   (ev_overflow),
     .ev_stored     (ev_stored),
-    .fill_write    (op_update),
+    .fill_write    (fill_update),
     .fill_value    (fill_next),
     .ram_en        (ram_en_q),
     .ram_we        (ram_we_q),

@@ -18,15 +18,17 @@ module tb_store;
     // ------------------------------------------------------------------------
     // Build
     // ------------------------------------------------------------------------
-    localparam BANKS = 4;
-    localparam BANK_ID = 1;
-    localparam LANES = 3;
-    localparam BUCKETS = `TB_BUCKETS;
-    localparam SLOTS = `TB_SLOTS;
-    localparam IDX_W = $clog2(BUCKETS);
-    localparam WATCHDOG = 400000;
+    // verilog_format: off
+    localparam BANKS      = 4;
+    localparam BANK_ID    = 1;
+    localparam LANES      = 3;
+    localparam BUCKETS    = `TB_BUCKETS;
+    localparam SLOTS      = `TB_SLOTS;
+    localparam INDEX_W    = $clog2(BUCKETS);
+    localparam WATCHDOG   = 400000;
     localparam READ_SLACK = 3;
     localparam BURST_SPAN = (BUCKETS > 64) ? 40 : BUCKETS / 2;
+    // verilog_format: on
 
     typedef struct packed {
         logic [1:0]  op;
@@ -48,7 +50,7 @@ module tb_store;
     // DUT
     // ------------------------------------------------------------------------
     logic                clk = 1'b0;
-    logic                rst_n;
+    logic                rst_n = 1'b1;
     logic [   LANES-1:0] in_valid;
     logic [LANES*30-1:0] in_seq;
     logic [LANES*27-1:0] in_entry;
@@ -84,7 +86,12 @@ module tb_store;
     wire  [   LANES-1:0] ev_overflow;
     wire  [   LANES-1:0] ev_stored;
 
-    always #1 clk = ~clk;
+    // The reset falls before the first clock edge, so every asynchronously
+    // reset flop sees a falling edge even from a random start state.
+    initial begin
+        #2;
+        forever #1 clk = ~clk;
+    end
 
     ahs_bank_router #(
         .BANK_ID(BANK_ID),
@@ -172,7 +179,7 @@ module tb_store;
     endfunction
 
     function automatic int idx_of(input logic [29:0] seq);
-        return int'(seq[IDX_W-1:0]);
+        return int'(seq[INDEX_W-1:0]);
     endfunction
 
     // ------------------------------------------------------------------------
@@ -388,8 +395,8 @@ module tb_store;
                     fail($sformatf("unexpected stream op %0d seq %0d", st_op, st_seq));
                 end else begin
                     expect_op = exp_st.pop_front();
-                    if (expect_op.op != st_op || expect_op.seq != st_seq
-                        || ((st_op == AHS_OP_HIT || st_op == AHS_OP_LOST) && expect_op.entry != st_entry))
+                    if (expect_op.op !== st_op || expect_op.seq !== st_seq
+                        || ((st_op == AHS_OP_HIT || st_op == AHS_OP_LOST) && expect_op.entry !== st_entry))
                         fail($sformatf(
                              "stream op %0d seq %0d entry %h, expected op %0d seq %0d entry %h",
                              st_op,
@@ -422,7 +429,7 @@ module tb_store;
                     fail("rd_count_valid out of turn");
                 end else begin
                     d = due_count.pop_front();
-                    if (d.count != {1'b0, rd_count} || d.lost != rd_lost)
+                    if (d.count !== {1'b0, rd_count} || d.lost !== rd_lost)
                         fail($sformatf(
                              "read of %0d: count %0d lost %0d, expected %0d %0d",
                              d.seq,
@@ -442,7 +449,7 @@ module tb_store;
                     fail("close_valid out of turn");
                 end else begin
                     d = due_close.pop_front();
-                    if (d.seq != close_seq) fail("close_seq differs");
+                    if (d.seq !== close_seq) fail("close_seq differs");
                     closed_q.push_back(close_seq);
                     closes_seen++;
                 end
@@ -456,7 +463,7 @@ module tb_store;
                     fail("probe_valid out of turn");
                 end else begin
                     d = due_probe.pop_front();
-                    if (d.nvalid != newest_valid || (d.nvalid && d.nseq != newest_seq))
+                    if (d.nvalid !== newest_valid || (d.nvalid && d.nseq !== newest_seq))
                         fail($sformatf(
                              "probe newest %0d/%0d, expected %0d/%0d",
                              newest_valid,
@@ -464,7 +471,7 @@ module tb_store;
                              d.nvalid,
                              d.nseq
                              ));
-                    if ((d.held != 0) != occupied)
+                    if ((d.held != 0) !== occupied)
                         fail($sformatf(
                              "probe occupied %0d, expected %0d hits held", occupied, d.held));
                 end
@@ -477,7 +484,7 @@ module tb_store;
             if (lane_valid && lane_ready) begin
                 if (exp_lane.size() == 0) begin
                     fail("unexpected lane entry");
-                end else if (exp_lane.pop_front() != lane_entry) begin
+                end else if (exp_lane.pop_front() !== lane_entry) begin
                     fail($sformatf("lane entry %h out of order or wrong", lane_entry));
                 end
             end
@@ -722,7 +729,8 @@ module tb_store;
             send_tok(AHS_TOK_PROBE, 30'd0);
             while (tok_q.size() > 0) @(negedge clk);
             if (tok_take_cyc - tok_push_cyc > 3)
-                fail($sformatf("token waited %0d cycles under a read", tok_take_cyc - tok_push_cyc));
+                fail($sformatf("token waited %0d cycles under a read", tok_take_cyc - tok_push_cyc
+                     ));
             while (reads_done == reads_before) @(negedge clk);
             if (rd_time > 2 * rd_cnt_m + READ_SLACK)
                 fail($sformatf("read of %0d hits took %0d cycles under a burst", rd_cnt_m, rd_time
@@ -936,8 +944,10 @@ module tb_store;
 
     initial begin
         int seed;
-        rst_n = 1'b0;
-        if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+        #1 rst_n = 1'b0;
+        if ($value$plusargs("SEED=%d", seed) || $value$plusargs("seed=%d", seed)) begin
+            void'($urandom(seed));
+        end
         in_valid     = '0;
         in_seq       = '0;
         in_entry     = '0;
