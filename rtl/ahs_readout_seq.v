@@ -102,25 +102,25 @@ module ahs_readout_seq #(
     localparam [SCAN_W-1:0] SCAN_LAST = SCAN_LAST_I[SCAN_W-1:0];
 
     localparam STATE_W = 5;
-    localparam [4:0] ST_IDLE = 5'd0;
-    localparam [4:0] ST_RUN = 5'd1;
-    localparam [4:0] ST_SKIP_WAIT = 5'd2;
-    localparam [4:0] ST_SKIP_CHECK = 5'd3;
-    localparam [4:0] ST_SKIP_LOAD = 5'd4;
-    localparam [4:0] ST_SKIP_RESULT = 5'd5;
-    localparam [4:0] ST_SKIP_DECIDE = 5'd6;
-    localparam [4:0] ST_SKIP_UNDO = 5'd7;
-    localparam [4:0] ST_FLUSH_PROBE = 5'd8;
-    localparam [4:0] ST_FLUSH_RESULT = 5'd9;
-    localparam [4:0] ST_FLUSH_SCAN = 5'd10;
-    localparam [4:0] ST_FLUSH_COUNT = 5'd11;
-    localparam [4:0] ST_FLUSH_CLOSE = 5'd12;
-    localparam [4:0] ST_FLUSH_EMPTY = 5'd13;
-    localparam [4:0] ST_EPOCH = 5'd14;
-    localparam [4:0] ST_ADOPT = 5'd15;
-    localparam [4:0] ST_SETTLE = 5'd16;
-    localparam [4:0] ST_LOAD = 5'd17;
-    localparam [4:0] ST_RELEASE = 5'd18;
+    localparam [STATE_W-1:0] ST_IDLE = 5'd0;
+    localparam [STATE_W-1:0] ST_RUN = 5'd1;
+    localparam [STATE_W-1:0] ST_SKIP_WAIT = 5'd2;
+    localparam [STATE_W-1:0] ST_SKIP_CHECK = 5'd3;
+    localparam [STATE_W-1:0] ST_SKIP_LOAD = 5'd4;
+    localparam [STATE_W-1:0] ST_SKIP_RESULT = 5'd5;
+    localparam [STATE_W-1:0] ST_SKIP_DECIDE = 5'd6;
+    localparam [STATE_W-1:0] ST_SKIP_UNDO = 5'd7;
+    localparam [STATE_W-1:0] ST_FLUSH_PROBE = 5'd8;
+    localparam [STATE_W-1:0] ST_FLUSH_RESULT = 5'd9;
+    localparam [STATE_W-1:0] ST_FLUSH_SCAN = 5'd10;
+    localparam [STATE_W-1:0] ST_FLUSH_COUNT = 5'd11;
+    localparam [STATE_W-1:0] ST_FLUSH_CLOSE = 5'd12;
+    localparam [STATE_W-1:0] ST_FLUSH_EMPTY = 5'd13;
+    localparam [STATE_W-1:0] ST_EPOCH = 5'd14;
+    localparam [STATE_W-1:0] ST_ADOPT = 5'd15;
+    localparam [STATE_W-1:0] ST_SETTLE = 5'd16;
+    localparam [STATE_W-1:0] ST_LOAD = 5'd17;
+    localparam [STATE_W-1:0] ST_RELEASE = 5'd18;
 
     localparam FLUSH_W = 2;
     localparam [1:0] FLUSH_TS = 2'd0;
@@ -144,7 +144,7 @@ module ahs_readout_seq #(
     reg  [      STATE_W-1:0] state_q;
     reg                      running_q;
     reg                      fresh_q;
-    reg                      lr_pending_q;
+    reg                      link_reset_pending_q;
 
     reg  [             31:0] offset_q;
     reg                      offset_stale_q;
@@ -163,16 +163,16 @@ module ahs_readout_seq #(
     reg  [    AHS_SEQ_W-1:0] window_end_q;
     reg  [       FILL_W-1:0] fill_q;
     reg                      close_cool_q;
-    reg  [       FILL_W-1:0] pend_q           [0:BANKS-1];
+    reg  [       FILL_W-1:0] unreported_q         [0:BANKS-1];
 
-    reg                      tok_req_q;
+    reg                      tok_request_q;
     reg  [    AHS_TOK_W-1:0] tok_kind_q;
     reg  [    AHS_SEQ_W-1:0] tok_seq_q;
 
-    reg  [    AHS_CMD_W-1:0] bar_cmd_q;
-    reg  [             31:0] bar_offset_q;
-    reg                      bar_active_q;
-    reg                      bar_link_reset_q;
+    reg  [    AHS_CMD_W-1:0] barrier_cmd_q;
+    reg  [             31:0] barrier_offset_q;
+    reg                      barrier_active_q;
+    reg                      barrier_link_reset_q;
     reg                      release_q;
     reg                      release_cool_q;
     reg                      toggle_q;
@@ -188,19 +188,19 @@ module ahs_readout_seq #(
 
     reg  [    AHS_SEQ_W-1:0] skip_target_q;
     reg  [    AHS_SEQ_W-1:0] skip_lead_q;
-    reg  [       SKIP_W-1:0] skip_pend_q;
+    reg  [       SKIP_W-1:0] skip_pending_q;
 
     reg  [        BANKS-1:0] probe_done_q;
-    reg  [        BANKS-1:0] probe_occ_q;
+    reg  [        BANKS-1:0] probe_occupied_q;
     reg  [        BANKS-1:0] probe_ahead_q;
-    reg  [    AHS_SEQ_W-1:0] probe_newest_q   [0:BANKS-1];
+    reg  [    AHS_SEQ_W-1:0] probe_newest_q       [0:BANKS-1];
 
-    reg  [    AHS_SEQ_W-1:0] cur_base_q;
-    reg  [  AHS_EPOCH_W-1:0] cur_epoch_q;
+    reg  [    AHS_SEQ_W-1:0] current_base_q;
+    reg  [  AHS_EPOCH_W-1:0] current_epoch_q;
     reg                      tail_match_q;
 
     reg                      rd_busy_q;
-    reg  [        BANKS-1:0] rd_got_q;
+    reg  [        BANKS-1:0] rd_count_seen_q;
     reg  [        BANKS-1:0] rd_done_q;
     reg  [BANKS*COUNT_W-1:0] rd_count_q;
     reg  [        BANKS-1:0] rd_lost_q;
@@ -244,25 +244,25 @@ module ahs_readout_seq #(
     wire                     skip_ok;
 
     assign tok_ready_all = &tok_ready;
-    assign tok_idle      = !tok_req_q;
+    assign tok_idle      = !tok_request_q;
     assign ring_full     = (fill_q == FILL_FULL);
     assign ring_empty    = (fill_q == {FILL_W{1'b0}});
     assign tick_steady   = &tick_run_q;
     assign time_ok       = time_valid_q && tick_steady;
     assign release_block = release_q || release_cool_q;
     assign barrier_seen  = (&mk_valid) && !link_in_reset && !release_block;
-    assign discard       = link_in_reset && (|mk_valid) && !bar_active_q && !release_block;
+    assign discard       = link_in_reset && (|mk_valid) && !barrier_active_q && !release_block;
     assign target_lead   = target_q - close_q;
     assign scan_lead     = probe_newest_q[scan_q] - flush_last_q;
     assign flush_lead    = flush_last_q - close_q;
     assign flush_count   = (state_q == ST_FLUSH_COUNT);
     assign probe_all     = &probe_done_q;
-    assign skip_ok       = !(|probe_occ_q) && !(|probe_ahead_q);
+    assign skip_ok       = !(|probe_occupied_q) && !(|probe_ahead_q);
 
     // Straight after a sort-domain reset C is loaded rather than compared. A
     // close target less than one lateness past the epoch start is taken as
     // the start itself, because R - L is then negative only by L.
-    assign start_moves   = (bar_cmd_q == AHS_CMD_RUN_START) && !running_q;
+    assign start_moves   = (barrier_cmd_q == AHS_CMD_RUN_START) && !running_q;
     assign epoch_young   = &ref_late_q[AHS_SEQ_W-1:YOUNG_LSB];
     assign start_fresh   = epoch_young ? base_q : target_q;
     assign start_seq     = fresh_q ? start_fresh : (target_ahead_q ? target_q : close_q);
@@ -276,7 +276,7 @@ module ahs_readout_seq #(
     wire flush_close_want;
     wire close_want;
     wire close_fire;
-    wire req_fire;
+    wire request_fire;
 
     assign time_close_want = (state_q == ST_RUN) && time_ok && target_ahead_q && !close_cool_q &&
         !ring_full && tok_idle;
@@ -284,11 +284,11 @@ module ahs_readout_seq #(
     assign flush_close_want = (state_q == ST_FLUSH_CLOSE) && flush_more_q && !ring_full && tok_idle;
     assign close_want = time_close_want || flush_close_want;
     assign close_fire = close_want && tok_ready_all;
-    assign req_fire = tok_req_q && tok_ready_all;
+    assign request_fire = tok_request_q && tok_ready_all;
 
-    assign tok_valid = close_fire || req_fire;
-    assign tok_kind = tok_req_q ? tok_kind_q : AHS_TOK_CLOSE;
-    assign tok_seq = tok_req_q ? tok_seq_q : close_q;
+    assign tok_valid = close_fire || request_fire;
+    assign tok_kind = tok_request_q ? tok_kind_q : AHS_TOK_CLOSE;
+    assign tok_seq = tok_request_q ? tok_seq_q : close_q;
 
     // ------------------------------------------------------------------------
     // Pointer loads
@@ -360,18 +360,18 @@ module ahs_readout_seq #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            cur_base_q   <= {AHS_SEQ_W{1'b0}};
-            cur_epoch_q  <= {AHS_EPOCH_W{1'b0}};
-            tail_match_q <= 1'b0;
+            current_base_q  <= {AHS_SEQ_W{1'b0}};
+            current_epoch_q <= {AHS_EPOCH_W{1'b0}};
+            tail_match_q    <= 1'b0;
         end else begin
             tail_match_q <= (fifo_tail[AHS_SEQ_W-1:0] == close_q);
 
             if (epoch_step && epoch_direct) begin
-                cur_base_q  <= close_q;
-                cur_epoch_q <= epoch_next;
+                current_base_q  <= close_q;
+                current_epoch_q <= epoch_next;
             end else if (fifo_pop) begin
-                cur_base_q  <= fifo_head[AHS_SEQ_W-1:0];
-                cur_epoch_q <= fifo_head[ENTRY_W-1:AHS_SEQ_W];
+                current_base_q  <= fifo_head[AHS_SEQ_W-1:0];
+                current_epoch_q <= fifo_head[ENTRY_W-1:AHS_SEQ_W];
             end
         end
     end
@@ -411,12 +411,12 @@ module ahs_readout_seq #(
 
     assign rd_done_all = rd_done_q | rd_done;
     assign rd_finish   = rd_busy_q && (&rd_done_all);
-    assign skip_sum    = {1'b0, skip_pend_q} + {{(SKIP_W + 1 - AHS_SEQ_W) {1'b0}}, skip_lead_q};
+    assign skip_sum    = {1'b0, skip_pending_q} + {{(SKIP_W + 1 - AHS_SEQ_W) {1'b0}}, skip_lead_q};
 
     genvar g;
     generate
         for (g = 0; g < BANKS; g = g + 1) begin : g_closed
-            assign bank_closed[g] = (pend_q[g] < fill_q);
+            assign bank_closed[g] = (unreported_q[g] < fill_q);
         end
     endgenerate
 
@@ -428,7 +428,7 @@ module ahs_readout_seq #(
             fill_q       <= {FILL_W{1'b0}};
             close_cool_q <= 1'b0;
             for (b = 0; b < BANKS; b = b + 1) begin
-                pend_q[b] <= {FILL_W{1'b0}};
+                unreported_q[b] <= {FILL_W{1'b0}};
             end
         end else begin
             close_cool_q <= close_fire || ring_load;
@@ -457,9 +457,9 @@ module ahs_readout_seq #(
             // Closes each store has not yet reported
             for (b = 0; b < BANKS; b = b + 1) begin
                 if (close_fire && !close_valid[b]) begin
-                    pend_q[b] <= pend_q[b] + 1'b1;
+                    unreported_q[b] <= unreported_q[b] + 1'b1;
                 end else if (close_valid[b] && !close_fire) begin
-                    pend_q[b] <= pend_q[b] - 1'b1;
+                    unreported_q[b] <= unreported_q[b] - 1'b1;
                 end
             end
         end
@@ -475,39 +475,39 @@ module ahs_readout_seq #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            rd_busy_q   <= 1'b0;
-            rd_got_q    <= {BANKS{1'b0}};
-            rd_done_q   <= {BANKS{1'b0}};
-            rd_count_q  <= {BANKS * COUNT_W{1'b0}};
-            rd_lost_q   <= {BANKS{1'b0}};
-            rd_seq_q    <= {AHS_SEQ_W{1'b0}};
-            rd_base_q   <= {AHS_SEQ_W{1'b0}};
-            rd_bucket_q <= {AHS_SEQ_W{1'b0}};
-            rd_epoch_q  <= {AHS_EPOCH_W{1'b0}};
-            rd_skip_q   <= {SKIP_W{1'b0}};
-            skip_pend_q <= {SKIP_W{1'b0}};
-            desc_sent_q <= 1'b1;
+            rd_busy_q       <= 1'b0;
+            rd_count_seen_q <= {BANKS{1'b0}};
+            rd_done_q       <= {BANKS{1'b0}};
+            rd_count_q      <= {BANKS * COUNT_W{1'b0}};
+            rd_lost_q       <= {BANKS{1'b0}};
+            rd_seq_q        <= {AHS_SEQ_W{1'b0}};
+            rd_base_q       <= {AHS_SEQ_W{1'b0}};
+            rd_bucket_q     <= {AHS_SEQ_W{1'b0}};
+            rd_epoch_q      <= {AHS_EPOCH_W{1'b0}};
+            rd_skip_q       <= {SKIP_W{1'b0}};
+            skip_pending_q  <= {SKIP_W{1'b0}};
+            desc_sent_q     <= 1'b1;
         end else begin
             rd_bucket_q <= rd_seq_q - rd_base_q;
 
             if (rd_issue) begin
-                rd_busy_q   <= 1'b1;
-                rd_got_q    <= {BANKS{1'b0}};
-                rd_done_q   <= {BANKS{1'b0}};
-                rd_seq_q    <= read_q;
-                rd_base_q   <= head_match ? fifo_head[AHS_SEQ_W-1:0] : cur_base_q;
-                rd_epoch_q  <= head_match ? fifo_head[ENTRY_W-1:AHS_SEQ_W] : cur_epoch_q;
-                rd_skip_q   <= skip_pend_q;
-                skip_pend_q <= {SKIP_W{1'b0}};
-                desc_sent_q <= 1'b0;
+                rd_busy_q       <= 1'b1;
+                rd_count_seen_q <= {BANKS{1'b0}};
+                rd_done_q       <= {BANKS{1'b0}};
+                rd_seq_q        <= read_q;
+                rd_base_q       <= head_match ? fifo_head[AHS_SEQ_W-1:0] : current_base_q;
+                rd_epoch_q      <= head_match ? fifo_head[ENTRY_W-1:AHS_SEQ_W] : current_epoch_q;
+                rd_skip_q       <= skip_pending_q;
+                skip_pending_q  <= {SKIP_W{1'b0}};
+                desc_sent_q     <= 1'b0;
             end else begin
                 if (rd_finish) begin
                     rd_busy_q <= 1'b0;
                 end
 
                 for (b = 0; b < BANKS; b = b + 1) begin
-                    if (rd_busy_q && rd_count_valid[b] && !rd_got_q[b]) begin
-                        rd_got_q[b]                    <= 1'b1;
+                    if (rd_busy_q && rd_count_valid[b] && !rd_count_seen_q[b]) begin
+                        rd_count_seen_q[b]             <= 1'b1;
                         rd_count_q[b*COUNT_W+:COUNT_W] <= rd_count[b*COUNT_W+:COUNT_W];
                         rd_lost_q[b]                   <= rd_lost[b];
                     end
@@ -522,7 +522,7 @@ module ahs_readout_seq #(
 
                 // Skipped buckets are reported in the next descriptor
                 if (skip_commit) begin
-                    skip_pend_q <= skip_sum[SKIP_W] ? {SKIP_W{1'b1}} : skip_sum[SKIP_W-1:0];
+                    skip_pending_q <= skip_sum[SKIP_W] ? {SKIP_W{1'b1}} : skip_sum[SKIP_W-1:0];
                 end
             end
         end
@@ -531,7 +531,7 @@ module ahs_readout_seq #(
     assign rd_cmd_valid = rd_issue;
     assign rd_cmd_seq   = read_q;
 
-    assign desc_valid   = !desc_sent_q && (&rd_got_q);
+    assign desc_valid   = !desc_sent_q && (&rd_count_seen_q);
     assign desc_seq     = rd_seq_q;
     assign desc_bucket  = rd_bucket_q;
     assign desc_epoch   = rd_epoch_q;
@@ -554,19 +554,19 @@ module ahs_readout_seq #(
 
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
-                    probe_done_q[g]   <= 1'b0;
-                    probe_occ_q[g]    <= 1'b0;
-                    probe_ahead_q[g]  <= 1'b0;
-                    probe_newest_q[g] <= {AHS_SEQ_W{1'b0}};
+                    probe_done_q[g]     <= 1'b0;
+                    probe_occupied_q[g] <= 1'b0;
+                    probe_ahead_q[g]    <= 1'b0;
+                    probe_newest_q[g]   <= {AHS_SEQ_W{1'b0}};
                 end else if (probe_clear) begin
-                    probe_done_q[g]  <= 1'b0;
-                    probe_occ_q[g]   <= 1'b0;
-                    probe_ahead_q[g] <= 1'b0;
+                    probe_done_q[g]     <= 1'b0;
+                    probe_occupied_q[g] <= 1'b0;
+                    probe_ahead_q[g]    <= 1'b0;
                 end else if (probe_valid[g] && !probe_done_q[g]) begin
-                    probe_done_q[g]   <= 1'b1;
-                    probe_occ_q[g]    <= occupied[g];
-                    probe_ahead_q[g]  <= newest_valid[g] && !newest_lead[AHS_SEQ_W-1];
-                    probe_newest_q[g] <= newest_seq[g*AHS_SEQ_W+:AHS_SEQ_W];
+                    probe_done_q[g]     <= 1'b1;
+                    probe_occupied_q[g] <= occupied[g];
+                    probe_ahead_q[g]    <= newest_valid[g] && !newest_lead[AHS_SEQ_W-1];
+                    probe_newest_q[g]   <= newest_seq[g*AHS_SEQ_W+:AHS_SEQ_W];
                 end
             end
         end
@@ -577,40 +577,40 @@ module ahs_readout_seq #(
     // ------------------------------------------------------------------------
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            state_q          <= ST_IDLE;
-            running_q        <= 1'b0;
-            fresh_q          <= 1'b1;
-            lr_pending_q     <= 1'b0;
-            offset_q         <= 32'd0;
-            offset_stale_q   <= 1'b0;
-            jump_seen_q      <= 1'b0;
-            base_q           <= {AHS_SEQ_W{1'b0}};
-            epoch_q          <= {AHS_EPOCH_W{1'b0}};
-            tok_req_q        <= 1'b0;
-            tok_kind_q       <= AHS_TOK_LOAD;
-            tok_seq_q        <= {AHS_SEQ_W{1'b0}};
-            bar_cmd_q        <= AHS_CMD_NONE;
-            bar_offset_q     <= 32'd0;
-            bar_active_q     <= 1'b0;
-            bar_link_reset_q <= 1'b0;
-            release_q        <= 1'b0;
-            release_cool_q   <= 1'b0;
-            settle_q         <= {SETTLE_W{1'b0}};
-            flush_mode_q     <= FLUSH_TS;
-            flush_any_q      <= 1'b0;
-            flush_more_q     <= 1'b0;
-            flush_empty_q    <= 1'b0;
-            flush_last_q     <= {AHS_SEQ_W{1'b0}};
-            flush_left_q     <= {FILL_W{1'b0}};
-            scan_q           <= {SCAN_W{1'b0}};
-            skip_target_q    <= {AHS_SEQ_W{1'b0}};
-            skip_lead_q      <= {AHS_SEQ_W{1'b0}};
+            state_q              <= ST_IDLE;
+            running_q            <= 1'b0;
+            fresh_q              <= 1'b1;
+            link_reset_pending_q <= 1'b0;
+            offset_q             <= 32'd0;
+            offset_stale_q       <= 1'b0;
+            jump_seen_q          <= 1'b0;
+            base_q               <= {AHS_SEQ_W{1'b0}};
+            epoch_q              <= {AHS_EPOCH_W{1'b0}};
+            tok_request_q        <= 1'b0;
+            tok_kind_q           <= AHS_TOK_LOAD;
+            tok_seq_q            <= {AHS_SEQ_W{1'b0}};
+            barrier_cmd_q        <= AHS_CMD_NONE;
+            barrier_offset_q     <= 32'd0;
+            barrier_active_q     <= 1'b0;
+            barrier_link_reset_q <= 1'b0;
+            release_q            <= 1'b0;
+            release_cool_q       <= 1'b0;
+            settle_q             <= {SETTLE_W{1'b0}};
+            flush_mode_q         <= FLUSH_TS;
+            flush_any_q          <= 1'b0;
+            flush_more_q         <= 1'b0;
+            flush_empty_q        <= 1'b0;
+            flush_last_q         <= {AHS_SEQ_W{1'b0}};
+            flush_left_q         <= {FILL_W{1'b0}};
+            scan_q               <= {SCAN_W{1'b0}};
+            skip_target_q        <= {AHS_SEQ_W{1'b0}};
+            skip_lead_q          <= {AHS_SEQ_W{1'b0}};
         end else begin
             release_q      <= discard;
             release_cool_q <= release_q;
 
-            if (req_fire) begin
-                tok_req_q <= 1'b0;
+            if (request_fire) begin
+                tok_request_q <= 1'b0;
             end
 
             if (tick_jump) begin
@@ -618,10 +618,10 @@ module ahs_readout_seq #(
             end
 
             if (link_in_reset) begin
-                lr_pending_q   <= 1'b1;
-                offset_stale_q <= 1'b1;
-                if (bar_active_q) begin
-                    bar_link_reset_q <= 1'b1;
+                link_reset_pending_q <= 1'b1;
+                offset_stale_q       <= 1'b1;
+                if (barrier_active_q) begin
+                    barrier_link_reset_q <= 1'b1;
                 end
             end
 
@@ -629,29 +629,29 @@ module ahs_readout_seq #(
 
                 // Idle and running
                 ST_IDLE: begin
-                    lr_pending_q <= 1'b0;
+                    link_reset_pending_q <= 1'b0;
                     if (barrier_seen && tok_idle) begin
-                        bar_cmd_q        <= mk_cmd[AHS_CMD_W-1:0];
-                        bar_offset_q     <= mk_offset[31:0];
-                        bar_active_q     <= 1'b1;
-                        bar_link_reset_q <= 1'b0;
-                        state_q          <= barrier_state(mk_cmd[AHS_CMD_W-1:0]);
-                        flush_mode_q     <= barrier_flush(mk_cmd[AHS_CMD_W-1:0]);
+                        barrier_cmd_q        <= mk_cmd[AHS_CMD_W-1:0];
+                        barrier_offset_q     <= mk_offset[31:0];
+                        barrier_active_q     <= 1'b1;
+                        barrier_link_reset_q <= 1'b0;
+                        state_q              <= barrier_state(mk_cmd[AHS_CMD_W-1:0]);
+                        flush_mode_q         <= barrier_flush(mk_cmd[AHS_CMD_W-1:0]);
                     end
                 end
 
                 ST_RUN: begin
-                    if (lr_pending_q) begin
-                        lr_pending_q <= 1'b0;
-                        flush_mode_q <= FLUSH_LINK;
-                        state_q      <= ST_FLUSH_PROBE;
+                    if (link_reset_pending_q) begin
+                        link_reset_pending_q <= 1'b0;
+                        flush_mode_q         <= FLUSH_LINK;
+                        state_q              <= ST_FLUSH_PROBE;
                     end else if (barrier_seen && tok_idle) begin
-                        bar_cmd_q        <= mk_cmd[AHS_CMD_W-1:0];
-                        bar_offset_q     <= mk_offset[31:0];
-                        bar_active_q     <= 1'b1;
-                        bar_link_reset_q <= 1'b0;
-                        state_q          <= barrier_state(mk_cmd[AHS_CMD_W-1:0]);
-                        flush_mode_q     <= barrier_flush(mk_cmd[AHS_CMD_W-1:0]);
+                        barrier_cmd_q        <= mk_cmd[AHS_CMD_W-1:0];
+                        barrier_offset_q     <= mk_offset[31:0];
+                        barrier_active_q     <= 1'b1;
+                        barrier_link_reset_q <= 1'b0;
+                        state_q              <= barrier_state(mk_cmd[AHS_CMD_W-1:0]);
+                        flush_mode_q         <= barrier_flush(mk_cmd[AHS_CMD_W-1:0]);
                     end else if (ring_full && time_ok && target_ahead_q && !close_cool_q) begin
                         state_q <= ST_SKIP_WAIT;
                     end
@@ -661,7 +661,7 @@ module ahs_readout_seq #(
                 // before the probe, so a hit that races the probe is either
                 // seen by it or dropped as late, and never stranded below C.
                 ST_SKIP_WAIT: begin
-                    if (lr_pending_q || barrier_seen || !time_ok) begin
+                    if (link_reset_pending_q || barrier_seen || !time_ok) begin
                         state_q <= ST_RUN;
                     end else if (ring_empty) begin
                         skip_target_q <= target_q;
@@ -674,18 +674,18 @@ module ahs_readout_seq #(
                     if (skip_lead_q[AHS_SEQ_W-1] || (skip_lead_q == {AHS_SEQ_W{1'b0}})) begin
                         state_q <= ST_RUN;
                     end else if (tok_idle) begin
-                        tok_req_q  <= 1'b1;
-                        tok_kind_q <= AHS_TOK_LOAD;
-                        tok_seq_q  <= skip_target_q;
-                        state_q    <= ST_SKIP_LOAD;
+                        tok_request_q <= 1'b1;
+                        tok_kind_q    <= AHS_TOK_LOAD;
+                        tok_seq_q     <= skip_target_q;
+                        state_q       <= ST_SKIP_LOAD;
                     end
                 end
 
                 ST_SKIP_LOAD: begin
                     if (tok_idle) begin
-                        tok_req_q  <= 1'b1;
-                        tok_kind_q <= AHS_TOK_PROBE;
-                        state_q    <= ST_SKIP_RESULT;
+                        tok_request_q <= 1'b1;
+                        tok_kind_q    <= AHS_TOK_PROBE;
+                        state_q       <= ST_SKIP_RESULT;
                     end
                 end
 
@@ -699,10 +699,10 @@ module ahs_readout_seq #(
                     if (skip_ok) begin
                         state_q <= ST_RUN;
                     end else begin
-                        tok_req_q  <= 1'b1;
-                        tok_kind_q <= AHS_TOK_LOAD;
-                        tok_seq_q  <= close_q;
-                        state_q    <= ST_SKIP_UNDO;
+                        tok_request_q <= 1'b1;
+                        tok_kind_q    <= AHS_TOK_LOAD;
+                        tok_seq_q     <= close_q;
+                        state_q       <= ST_SKIP_UNDO;
                     end
                 end
 
@@ -715,7 +715,7 @@ module ahs_readout_seq #(
                 // Flush
                 ST_FLUSH_PROBE: begin
                     if (tok_idle) begin
-                        tok_req_q     <= 1'b1;
+                        tok_request_q <= 1'b1;
                         tok_kind_q    <= AHS_TOK_PROBE;
                         flush_empty_q <= ring_empty;
                         state_q       <= ST_FLUSH_RESULT;
@@ -791,7 +791,7 @@ module ahs_readout_seq #(
                     if (epoch_step) begin
                         base_q         <= close_q;
                         epoch_q        <= epoch_next;
-                        offset_q       <= bar_offset_q;
+                        offset_q       <= barrier_offset_q;
                         offset_stale_q <= 1'b0;
                         fresh_q        <= 1'b0;
                         settle_q       <= {SETTLE_W{1'b0}};
@@ -801,7 +801,7 @@ module ahs_readout_seq #(
 
                 // Run start
                 ST_ADOPT: begin
-                    offset_q       <= bar_offset_q;
+                    offset_q       <= barrier_offset_q;
                     offset_stale_q <= 1'b0;
                     jump_seen_q    <= tick_jump;
                     settle_q       <= {SETTLE_W{1'b0}};
@@ -812,16 +812,16 @@ module ahs_readout_seq #(
                 ST_SETTLE: begin
                     if (settle_q != SETTLE_CYCLES) begin
                         settle_q <= settle_q + 1'b1;
-                    end else if (tick_steady || (bar_cmd_q != AHS_CMD_RUN_START)) begin
+                    end else if (tick_steady || (barrier_cmd_q != AHS_CMD_RUN_START)) begin
                         state_q <= ST_LOAD;
                     end
                 end
 
                 ST_LOAD: begin
                     if (tok_idle) begin
-                        tok_req_q  <= 1'b1;
-                        tok_kind_q <= AHS_TOK_LOAD;
-                        tok_seq_q  <= start_moves ? start_seq : close_q;
+                        tok_request_q <= 1'b1;
+                        tok_kind_q    <= AHS_TOK_LOAD;
+                        tok_seq_q     <= start_moves ? start_seq : close_q;
                         if (start_moves) begin
                             fresh_q <= 1'b0;
                         end
@@ -833,12 +833,12 @@ module ahs_readout_seq #(
                 // has been stable for a cycle
                 ST_RELEASE: begin
                     if (tok_idle && !close_cool_q) begin
-                        release_q    <= 1'b1;
-                        bar_active_q <= 1'b0;
-                        if (bar_cmd_q == AHS_CMD_RUN_START) begin
+                        release_q        <= 1'b1;
+                        barrier_active_q <= 1'b0;
+                        if (barrier_cmd_q == AHS_CMD_RUN_START) begin
                             running_q <= 1'b1;
                             state_q   <= ST_RUN;
-                        end else if (bar_cmd_q == AHS_CMD_DRAIN) begin
+                        end else if (barrier_cmd_q == AHS_CMD_DRAIN) begin
                             running_q <= 1'b0;
                             state_q   <= ST_IDLE;
                         end else begin
@@ -863,7 +863,7 @@ module ahs_readout_seq #(
     wire toggle_now;
 
     assign toggle_now = (state_q == ST_RELEASE) && tok_idle && !close_cool_q &&
-                        (bar_cmd_q != AHS_CMD_NONE) && !bar_link_reset_q && !link_in_reset;
+                        (barrier_cmd_q != AHS_CMD_NONE) && !barrier_link_reset_q && !link_in_reset;
 
     always @(posedge clk) begin
         if (xing_clear) begin
@@ -886,7 +886,7 @@ module ahs_readout_seq #(
     assign barrier_toggle = toggle_q;
     assign running        = running_q;
     assign flushing       = (state_q >= ST_FLUSH_PROBE) && (state_q <= ST_FLUSH_EMPTY);
-    assign barrier_busy   = bar_active_q;
+    assign barrier_busy   = barrier_active_q;
     assign epoch          = epoch_q;
 
     // ------------------------------------------------------------------------
