@@ -71,35 +71,42 @@ module ahs_ctrl_status #(
     // ------------------------------------------------------------------------
     // Build constants
     // ------------------------------------------------------------------------
-    localparam REG_W = 32;
-    localparam RANGE_W = 16;
-    localparam MASK_LINK_W = AHS_MASK_ENTRIES * AHS_MASK_W;
-    localparam CAUSES = 7;
-    localparam LINK_IDX_W = 4;
-    localparam ENTRY_IDX_W = 4;
-    localparam QUOTA_W = 7;
-    localparam FILL_W = 10;
-    localparam FIELD_W = AHS_MASK_W;
+    // verilog_format: off
+    localparam REG_W         = 32;
+    localparam RANGE_W       = 16;
+    localparam MASK_LINK_W   = AHS_MASK_ENTRIES * AHS_MASK_W;
+    localparam CAUSES        = 7;
+    localparam LINK_INDEX_W  = 4;
+    localparam ENTRY_INDEX_W = 4;
+    localparam QUOTA_W       = 7;
+    localparam FILL_W        = 10;
+    localparam FIELD_W       = AHS_MASK_W;
+    // verilog_format: on
 
     // 4 x BUCKETS - 36 is negative below 16 buckets; the limit is then 0.
-    localparam integer RING_LIMIT   = (4 * BUCKETS > 2 * AHS_MARGIN + 4) ? 4 * BUCKETS - 2 * AHS_MARGIN - 4 : 0;
+    // verilog_format: off
+    localparam integer RING_TICKS   = 4 * BUCKETS;
+    localparam integer RING_MARGIN  = 2 * AHS_MARGIN + 4;
+    localparam integer RING_LIMIT   = (RING_TICKS > RING_MARGIN) ? RING_TICKS - RING_MARGIN : 0;
     localparam integer LATE_LIMIT_I = (RING_LIMIT < AHS_LATE_MAX) ? RING_LIMIT : AHS_LATE_MAX;
-    localparam integer LINKS_I = LINKS;
-    localparam integer SLOTS_I = SLOTS;
-    localparam integer SLOTS_HALF = SLOTS / 2;
-    localparam [AHS_LATE_W-1:0] LATE_LIMIT = LATE_LIMIT_I[AHS_LATE_W-1:0];
-    localparam [QUOTA_W-1:0] QUOTA_MAX = SLOTS_I[QUOTA_W-1:0];
-    localparam [QUOTA_W-1:0] QUOTA_RESET = SLOTS_HALF[QUOTA_W-1:0];
-    localparam [QUOTA_W-1:0] QUOTA_MIN = 1;
-    localparam [LINK_IDX_W:0] LINK_COUNT = LINKS_I[LINK_IDX_W:0];
-
-    localparam integer BANKS_LOG2 = $clog2(BANKS);
+    localparam integer LINKS_I      = LINKS;
+    localparam integer SLOTS_I      = SLOTS;
+    localparam integer SLOTS_HALF   = SLOTS / 2;
+    localparam integer BANKS_LOG2   = $clog2(BANKS);
     localparam integer BUCKETS_LOG2 = $clog2(BUCKETS);
-    localparam integer SLOTS_LOG2 = $clog2(SLOTS);
-    localparam [4:0] BUILD_LINKS = LINKS_I[4:0];
-    localparam [1:0] BUILD_BANKS = BANKS_LOG2[1:0];
-    localparam [3:0] BUILD_BUCKETS = BUCKETS_LOG2[3:0];
-    localparam [3:0] BUILD_SLOTS = SLOTS_LOG2[3:0];
+    localparam integer SLOTS_LOG2   = $clog2(SLOTS);
+
+    localparam [AHS_LATE_W-1:0] LATE_LIMIT    = LATE_LIMIT_I[AHS_LATE_W-1:0];
+    localparam [QUOTA_W-1:0]    QUOTA_MAX     = SLOTS_I[QUOTA_W-1:0];
+    localparam [QUOTA_W-1:0]    QUOTA_RESET   = SLOTS_HALF[QUOTA_W-1:0];
+    localparam [QUOTA_W-1:0]    QUOTA_MIN     = 1;
+    localparam [LINK_INDEX_W:0] LINK_COUNT    = LINKS_I[LINK_INDEX_W:0];
+    localparam [4:0]            BUILD_LINKS   = LINKS_I[4:0];
+    localparam [1:0]            BUILD_BANKS   = BANKS_LOG2[1:0];
+    localparam [3:0]            BUILD_BUCKETS = BUCKETS_LOG2[3:0];
+    localparam [3:0]            BUILD_SLOTS   = SLOTS_LOG2[3:0];
+    // verilog_format: on
+
     localparam [REG_W-1:0] BUILD_VALUE = {
         4'd0, BUILD_SLOTS, 4'd0, BUILD_BUCKETS, 6'd0, BUILD_BANKS, 3'd0, BUILD_LINKS
     };
@@ -107,19 +114,23 @@ module ahs_ctrl_status #(
     localparam [RANGE_W-1:0] RANGE_RESET = 16'hFF00;
 
     // counter slot within a link, in statistics index order from MASKED
-    localparam SLOT_MASKED = 0;
-    localparam SLOT_RANGE = 1;
-    localparam SLOT_LATE = 2;
-    localparam SLOT_EARLY = 3;
-    localparam SLOT_QUOTA = 4;
+    // verilog_format: off
+    localparam SLOT_MASKED   = 0;
+    localparam SLOT_RANGE    = 1;
+    localparam SLOT_LATE     = 2;
+    localparam SLOT_EARLY    = 3;
+    localparam SLOT_QUOTA    = 4;
     localparam SLOT_OVERFLOW = 5;
-    localparam SLOT_STORED = 6;
+    localparam SLOT_STORED   = 6;
+    // verilog_format: on
 
     // APB sequencer states
-    localparam [1:0] AP_IDLE = 2'd0;
-    localparam [1:0] AP_READ = 2'd1;
-    localparam [1:0] AP_RESP = 2'd2;
-    localparam [1:0] AP_BRIDGE = 2'd3;
+    // verilog_format: off
+    localparam [1:0] STATE_IDLE    = 2'd0;
+    localparam [1:0] STATE_READ    = 2'd1;
+    localparam [1:0] STATE_RESPOND = 2'd2;
+    localparam [1:0] STATE_BRIDGE  = 2'd3;
+    // verilog_format: on
 
     function [REG_W-1:0] add_saturate;
         input [REG_W-1:0] count;
@@ -136,33 +147,33 @@ module ahs_ctrl_status #(
     // ------------------------------------------------------------------------
     // Computed on the port address when a transfer starts and registered, so
     // the read multiplexer and the write enables start from flops.
-    wire [LINK_IDX_W-1:0] dec_table_link;
-    wire [LINK_IDX_W-1:0] dec_range_link;
-    wire [AHS_STAT_W-1:0] dec_cause;
-    wire                  dec_table_valid;
-    wire                  dec_range_valid;
-    wire                  dec_global;
-    wire                  dec_link_block;
-    wire                  dec_range;
-    wire                  dec_mask;
-    wire                  dec_stat;
-    wire                  dec_stat_sort;
-    wire                  dec_bridge;
-    wire                  dec_mapped;
+    wire [LINK_INDEX_W-1:0] decode_table_link;
+    wire [LINK_INDEX_W-1:0] decode_range_link;
+    wire [  AHS_STAT_W-1:0] decode_cause;
+    wire                    decode_table_valid;
+    wire                    decode_range_valid;
+    wire                    decode_global;
+    wire                    decode_link_block;
+    wire                    decode_range;
+    wire                    decode_mask;
+    wire                    decode_stat;
+    wire                    decode_stat_sort;
+    wire                    decode_bridge;
+    wire                    decode_mapped;
 
-    assign dec_table_link = apb_paddr[9:6];
-    assign dec_range_link = apb_paddr[6:3];
-    assign dec_cause = apb_paddr[5:2];
-    assign dec_table_valid = ({1'b0, dec_table_link} < LINK_COUNT);
-    assign dec_range_valid = ({1'b0, dec_range_link} < LINK_COUNT) && (apb_paddr[8:7] == 2'b00);
-    assign dec_global = (apb_paddr[11:8] == 4'h0) && (apb_paddr[7:2] <= AHS_REG_STAT_CLR_S[7:2]);
-    assign dec_link_block = (apb_paddr[11:8] == AHS_REG_LINK_ENABLE[11:8]);
-    assign dec_range = (apb_paddr[11:9] == AHS_REG_RANGE_BASE[11:9]) && dec_range_valid;
-    assign dec_mask = (apb_paddr[11:10] == AHS_REG_MASK_BASE[11:10]) && dec_table_valid;
-    assign dec_stat = (apb_paddr[11:10] == AHS_REG_STAT_BASE[11:10]) && dec_table_valid;
-    assign dec_stat_sort = dec_stat && (dec_cause >= AHS_STAT_MASKED);
-    assign dec_bridge = dec_link_block || (dec_stat && !dec_stat_sort);
-    assign dec_mapped = dec_global || dec_range || dec_mask || dec_stat_sort;
+    assign decode_table_link = apb_paddr[9:6];
+    assign decode_range_link = apb_paddr[6:3];
+    assign decode_cause = apb_paddr[5:2];
+    assign decode_table_valid = ({1'b0, decode_table_link} < LINK_COUNT);
+    assign decode_range_valid = ({1'b0, decode_range_link} < LINK_COUNT) && (apb_paddr[8:7] == 2'b00);
+    assign decode_global = (apb_paddr[11:8] == 4'h0) && (apb_paddr[7:2] <= AHS_REG_STAT_CLR_S[7:2]);
+    assign decode_link_block = (apb_paddr[11:8] == AHS_REG_LINK_ENABLE[11:8]);
+    assign decode_range = (apb_paddr[11:9] == AHS_REG_RANGE_BASE[11:9]) && decode_range_valid;
+    assign decode_mask = (apb_paddr[11:10] == AHS_REG_MASK_BASE[11:10]) && decode_table_valid;
+    assign decode_stat = (apb_paddr[11:10] == AHS_REG_STAT_BASE[11:10]) && decode_table_valid;
+    assign decode_stat_sort = decode_stat && (decode_cause >= AHS_STAT_MASKED);
+    assign decode_bridge = decode_link_block || (decode_stat && !decode_stat_sort);
+    assign decode_mapped = decode_global || decode_range || decode_mask || decode_stat_sort;
 
     // ------------------------------------------------------------------------
     // APB transfer sequencing
@@ -172,10 +183,10 @@ module ahs_ctrl_status #(
     // phase seen without its setup phase can only follow a sort reset that
     // cut a transfer short, so a link access there ends with PSLVERR instead
     // of being sent again.
-    reg  [      1:0] ap_state;
-    reg  [     11:0] acc_addr;
-    reg              acc_write;
-    reg              acc_mapped;
+    reg  [      1:0] apb_state;
+    reg  [     11:0] access_addr;
+    reg              access_write;
+    reg              access_mapped;
     reg              pready_q;
     reg              pslverr_q;
     reg  [REG_W-1:0] prdata_q;
@@ -190,7 +201,7 @@ module ahs_ctrl_status #(
     wire             br_ack_sync;
     wire             br_idle;
     wire             link_blocked;
-    wire             ap_start;
+    wire             apb_start;
     wire             br_launch;
     wire             br_abort;
     wire             br_done;
@@ -198,65 +209,65 @@ module ahs_ctrl_status #(
     wire             access_phase;
 
     assign access_phase = apb_psel && apb_penable;
-    assign br_idle      = (br_ack_sync == br_req_q);
+    assign br_idle = (br_ack_sync == br_req_q);
     assign link_blocked = link_in_reset || xing_hold;
-    assign ap_start     = (ap_state == AP_IDLE) && apb_psel;
-    assign br_launch    = ap_start && dec_bridge && !apb_penable && !link_blocked && br_idle;
-    assign br_abort     = (ap_state == AP_BRIDGE) && link_blocked;
-    assign br_done      = (ap_state == AP_BRIDGE) && !link_blocked && br_idle;
-    assign reg_write    = (ap_state == AP_RESP) && access_phase && acc_write && acc_mapped;
+    assign apb_start = (apb_state == STATE_IDLE) && apb_psel;
+    assign br_launch = apb_start && decode_bridge && !apb_penable && !link_blocked && br_idle;
+    assign br_abort = (apb_state == STATE_BRIDGE) && link_blocked;
+    assign br_done = (apb_state == STATE_BRIDGE) && !link_blocked && br_idle;
+    assign reg_write    = (apb_state == STATE_RESPOND) && access_phase && access_write && access_mapped;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            ap_state   <= AP_IDLE;
-            acc_addr   <= 12'd0;
-            acc_write  <= 1'b0;
-            acc_mapped <= 1'b0;
-            pready_q   <= 1'b0;
-            pslverr_q  <= 1'b0;
-            prdata_q   <= {REG_W{1'b0}};
+            apb_state     <= STATE_IDLE;
+            access_addr   <= 12'd0;
+            access_write  <= 1'b0;
+            access_mapped <= 1'b0;
+            pready_q      <= 1'b0;
+            pslverr_q     <= 1'b0;
+            prdata_q      <= {REG_W{1'b0}};
         end else begin
-            case (ap_state)
-                AP_IDLE: begin
-                    if (ap_start) begin
-                        acc_addr   <= {apb_paddr[11:2], 2'b00};
-                        acc_write  <= apb_pwrite;
-                        acc_mapped <= dec_mapped;
+            case (apb_state)
+                STATE_IDLE: begin
+                    if (apb_start) begin
+                        access_addr   <= {apb_paddr[11:2], 2'b00};
+                        access_write  <= apb_pwrite;
+                        access_mapped <= decode_mapped;
                         if (br_launch) begin
-                            ap_state <= AP_BRIDGE;
-                        end else if (dec_bridge) begin
-                            ap_state  <= AP_RESP;
+                            apb_state <= STATE_BRIDGE;
+                        end else if (decode_bridge) begin
+                            apb_state <= STATE_RESPOND;
                             pready_q  <= 1'b1;
                             pslverr_q <= 1'b1;
                         end else if (apb_pwrite) begin
-                            ap_state  <= AP_RESP;
+                            apb_state <= STATE_RESPOND;
                             pready_q  <= 1'b1;
-                            pslverr_q <= !dec_mapped;
+                            pslverr_q <= !decode_mapped;
                         end else begin
-                            ap_state <= AP_READ;
+                            apb_state <= STATE_READ;
                         end
                     end
                 end
-                AP_READ: begin
-                    ap_state  <= AP_RESP;
+                STATE_READ: begin
+                    apb_state <= STATE_RESPOND;
                     pready_q  <= 1'b1;
-                    pslverr_q <= !acc_mapped;
-                    prdata_q  <= acc_mapped ? read_value : {REG_W{1'b0}};
+                    pslverr_q <= !access_mapped;
+                    prdata_q  <= access_mapped ? read_value : {REG_W{1'b0}};
                 end
-                AP_BRIDGE: begin
+                STATE_BRIDGE: begin
                     if (br_abort) begin
-                        ap_state  <= AP_RESP;
+                        apb_state <= STATE_RESPOND;
                         pready_q  <= 1'b1;
                         pslverr_q <= 1'b1;
                     end else if (br_done) begin
-                        ap_state  <= AP_RESP;
+                        apb_state <= STATE_RESPOND;
                         pready_q  <= 1'b1;
                         pslverr_q <= br_err_q;
-                        prdata_q  <= (acc_write || br_err_q) ? {REG_W{1'b0}} : br_rdata_q;
+                        prdata_q  <= (access_write || br_err_q) ? {REG_W{1'b0}} : br_rdata_q;
                     end
                 end
                 default: begin
-                    ap_state  <= AP_IDLE;
+                    apb_state <= STATE_IDLE;
                     pready_q  <= 1'b0;
                     pslverr_q <= 1'b0;
                     prdata_q  <= {REG_W{1'b0}};
@@ -342,9 +353,9 @@ module ahs_ctrl_status #(
     assign strobe_bits = {apb_pstrb[2], {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}};
     assign write_bits = apb_pwdata[FIELD_W-1:0] & strobe_bits;
 
-    assign sel_lateness = reg_write && (acc_addr == AHS_REG_LATENESS);
-    assign sel_quota = reg_write && (acc_addr == AHS_REG_QUOTA);
-    assign sel_clear = reg_write && (acc_addr == AHS_REG_STAT_CLR_S);
+    assign sel_lateness = reg_write && (access_addr == AHS_REG_LATENESS);
+    assign sel_quota = reg_write && (access_addr == AHS_REG_QUOTA);
+    assign sel_clear = reg_write && (access_addr == AHS_REG_STAT_CLR_S);
     assign write_lateness = (lateness_q & ~strobe_bits[AHS_LATE_W-1:0]) | write_bits[AHS_LATE_W-1:0];
     assign write_quota = (quota_q & ~strobe_bits[QUOTA_W-1:0]) | write_bits[QUOTA_W-1:0];
 
@@ -404,8 +415,8 @@ module ahs_ctrl_status #(
     wire                         sel_range;
     wire                         sel_mask;
 
-    assign sel_range = reg_write && (acc_addr[11:9] == AHS_REG_RANGE_BASE[11:9]);
-    assign sel_mask  = reg_write && (acc_addr[11:10] == AHS_REG_MASK_BASE[11:10]);
+    assign sel_range = reg_write && (access_addr[11:9] == AHS_REG_RANGE_BASE[11:9]);
+    assign sel_mask  = reg_write && (access_addr[11:10] == AHS_REG_MASK_BASE[11:10]);
 
     genvar link;
     genvar entry;
@@ -415,14 +426,14 @@ module ahs_ctrl_status #(
                 ~strobe_bits[RANGE_W-1:0]) | write_bits[RANGE_W-1:0];
             wire [RANGE_W-1:0] row_merged = (row_range_q[link*RANGE_W+:RANGE_W] &
                 ~strobe_bits[RANGE_W-1:0]) | write_bits[RANGE_W-1:0];
-            wire sel_link_range = sel_range && (acc_addr[6:3] == link);
+            wire sel_link_range = sel_range && (access_addr[6:3] == link);
 
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
                     col_range_q[link*RANGE_W+:RANGE_W] <= RANGE_RESET;
                     row_range_q[link*RANGE_W+:RANGE_W] <= RANGE_RESET;
                 end else if (sel_link_range) begin
-                    if (acc_addr[2]) begin
+                    if (access_addr[2]) begin
                         row_range_q[link*RANGE_W+:RANGE_W] <= row_merged;
                     end else begin
                         col_range_q[link*RANGE_W+:RANGE_W] <= col_merged;
@@ -437,7 +448,7 @@ module ahs_ctrl_status #(
                 always @(posedge clk or negedge rst_n) begin
                     if (!rst_n) begin
                         mask_q[BASE+:AHS_MASK_W] <= {AHS_MASK_W{1'b0}};
-                    end else if (sel_mask && (acc_addr[9:2] == link * AHS_MASK_ENTRIES + entry)) begin
+                    end else if (sel_mask && (access_addr[9:2] == link * AHS_MASK_ENTRIES + entry)) begin
                         mask_q[BASE+:AHS_MASK_W] <= mask_merged;
                     end
                 end
@@ -530,14 +541,16 @@ module ahs_ctrl_status #(
 
     always @(*) begin
         global_value = {REG_W{1'b0}};
-        case (acc_addr)
+        case (access_addr)
             AHS_REG_ID:        global_value = AHS_ID_VALUE;
             AHS_REG_BUILD:     global_value = BUILD_VALUE;
+            // Bit 3 also covers the crossing hold that follows a sort reset,
+            // so it is set exactly while link-domain accesses are refused.
             AHS_REG_STATUS: begin
                 global_value[AHS_STATUS_RUNNING]    = running;
                 global_value[AHS_STATUS_TIME_VALID] = time_valid;
                 global_value[AHS_STATUS_BARRIER]    = barrier_busy;
-                global_value[AHS_STATUS_LINK_RESET] = link_in_reset;
+                global_value[AHS_STATUS_LINK_RESET] = link_blocked;
                 global_value[AHS_STATUS_FLUSHING]   = flushing;
             end
             AHS_REG_LATENESS:  global_value[AHS_LATE_W-1:0] = lateness_q;
@@ -553,8 +566,8 @@ module ahs_ctrl_status #(
     always @(*) begin
         range_value = {REG_W{1'b0}};
         for (i = 0; i < LINKS; i = i + 1) begin
-            if (acc_addr[6:3] == i[LINK_IDX_W-1:0]) begin
-                range_value[RANGE_W-1:0] = acc_addr[2] ? row_range_q[i*RANGE_W+:RANGE_W] :
+            if (access_addr[6:3] == i[LINK_INDEX_W-1:0]) begin
+                range_value[RANGE_W-1:0] = access_addr[2] ? row_range_q[i*RANGE_W+:RANGE_W] :
                     col_range_q[i*RANGE_W+:RANGE_W];
             end
         end
@@ -563,7 +576,7 @@ module ahs_ctrl_status #(
     always @(*) begin
         mask_value = {REG_W{1'b0}};
         for (i = 0; i < LINKS * AHS_MASK_ENTRIES; i = i + 1) begin
-            if (acc_addr[9:2] == i[LINK_IDX_W+ENTRY_IDX_W-1:0]) begin
+            if (access_addr[9:2] == i[LINK_INDEX_W+ENTRY_INDEX_W-1:0]) begin
                 mask_value[AHS_MASK_W-1:0] = mask_q[i*AHS_MASK_W+:AHS_MASK_W];
             end
         end
@@ -573,7 +586,7 @@ module ahs_ctrl_status #(
         stat_value = {REG_W{1'b0}};
         for (i = 0; i < LINKS; i = i + 1) begin
             for (j = 0; j < CAUSES; j = j + 1) begin
-                if ((acc_addr[9:6] == i[LINK_IDX_W-1:0]) && (acc_addr[5:2] == AHS_STAT_MASKED + j[AHS_STAT_W-1:0])) begin
+                if ((access_addr[9:6] == i[LINK_INDEX_W-1:0]) && (access_addr[5:2] == AHS_STAT_MASKED + j[AHS_STAT_W-1:0])) begin
                     stat_value = stat_q[(i*CAUSES+j)*REG_W+:REG_W];
                 end
             end
@@ -581,11 +594,11 @@ module ahs_ctrl_status #(
     end
 
     always @(*) begin
-        if (acc_addr[11:10] == AHS_REG_STAT_BASE[11:10]) begin
+        if (access_addr[11:10] == AHS_REG_STAT_BASE[11:10]) begin
             read_value = stat_value;
-        end else if (acc_addr[11:10] == AHS_REG_MASK_BASE[11:10]) begin
+        end else if (access_addr[11:10] == AHS_REG_MASK_BASE[11:10]) begin
             read_value = mask_value;
-        end else if (acc_addr[11:9] == AHS_REG_RANGE_BASE[11:9]) begin
+        end else if (access_addr[11:9] == AHS_REG_RANGE_BASE[11:9]) begin
             read_value = range_value;
         end else begin
             read_value = global_value;

@@ -49,54 +49,61 @@ module ahs_slice_packer #(
     // ------------------------------------------------------------------------
     // Local sizes and codes
     // ------------------------------------------------------------------------
-    localparam COUNT_W = 7;
-    localparam TOTAL_W = 9;
-    localparam HDR_COUNT_W = 16;
-    localparam DESC_DEPTH = 4;
-    localparam DESC_PTR_W = 2;
-    localparam BEAT_DEPTH = 4;
-    localparam BEAT_PTR_W = 2;
-    localparam BEAT_LVL_W = 3;
-    localparam WORDS_W = 4;
-    localparam [DESC_PTR_W:0] DESC_FULL = DESC_DEPTH;
-    localparam [BEAT_LVL_W-1:0] BEAT_FULL = BEAT_DEPTH;
-    localparam FILL_W = 3;
-    localparam WINDOW = 16;
-    localparam LANE_CNT_W = 3;
-    localparam EV_CNT_W = 5;
-    localparam LATE_CNT_W = 6;
-    localparam DROP_W = 32;
+    // verilog_format: off
+    localparam COUNT_W        = 7;
+    localparam TOTAL_W        = 9;
+    localparam HEADER_COUNT_W = 16;
+    localparam DESC_DEPTH     = 4;
+    localparam DESC_PTR_W     = 2;
+    localparam BEAT_DEPTH     = 4;
+    localparam BEAT_PTR_W     = 2;
+    localparam BEAT_LEVEL_W   = 3;
+    localparam WORDS_W        = 4;
+    localparam FILL_W         = 3;
+    localparam WINDOW         = 16;
+    localparam LANE_COUNT_W   = 3;
+    localparam EVENT_COUNT_W  = 5;
+    localparam LATE_COUNT_W   = 6;
+    localparam DROP_W         = 32;
 
-    localparam [1:0] OP_HEADER = 2'd0;
-    localparam [1:0] OP_HITS = 2'd1;
-    localparam [1:0] OP_FLUSH = 2'd2;
+    localparam [DESC_PTR_W:0]     DESC_FULL = DESC_DEPTH;
+    localparam [BEAT_LEVEL_W-1:0] BEAT_FULL = BEAT_DEPTH;
+    // verilog_format: on
+
+    // verilog_format: off
+    localparam [1:0] OP_HEADER  = 2'd0;
+    localparam [1:0] OP_HITS    = 2'd1;
+    localparam [1:0] OP_FLUSH   = 2'd2;
     localparam [1:0] OP_TRAILER = 2'd3;
+    // verilog_format: on
 
-    localparam [1:0] ST_IDLE = 2'd0;
-    localparam [1:0] ST_HITS = 2'd1;
-    localparam [1:0] ST_FLUSH = 2'd2;
-    localparam [1:0] ST_TRAILER = 2'd3;
+    // verilog_format: off
+    localparam [1:0] SLICE_IDLE    = 2'd0;
+    localparam [1:0] SLICE_HITS    = 2'd1;
+    localparam [1:0] SLICE_FLUSH   = 2'd2;
+    localparam [1:0] SLICE_TRAILER = 2'd3;
+    // verilog_format: on
 
     // ------------------------------------------------------------------------
     // Helpers
     // ------------------------------------------------------------------------
-    function [EV_CNT_W-1:0] ones_count;
+    function [EVENT_COUNT_W-1:0] ones_count;
         input [LINKS-1:0] vector;
         integer i;
         begin
-            ones_count = {EV_CNT_W{1'b0}};
+            ones_count = {EVENT_COUNT_W{1'b0}};
             for (i = 0; i < LINKS; i = i + 1) begin
-                ones_count = ones_count + {{(EV_CNT_W - 1) {1'b0}}, vector[i]};
+                ones_count = ones_count + {{(EVENT_COUNT_W - 1) {1'b0}}, vector[i]};
             end
         end
     endfunction
 
     function [DROP_W-1:0] add_saturate;
         input [DROP_W-1:0] count;
-        input [LATE_CNT_W-1:0] increment;
+        input [LATE_COUNT_W-1:0] increment;
         reg [DROP_W:0] sum;
         begin
-            sum          = {1'b0, count} + {{(DROP_W - LATE_CNT_W + 1) {1'b0}}, increment};
+            sum          = {1'b0, count} + {{(DROP_W - LATE_COUNT_W + 1) {1'b0}}, increment};
             add_saturate = sum[DROP_W] ? {DROP_W{1'b1}} : sum[DROP_W-1:0];
         end
     endfunction
@@ -118,6 +125,7 @@ module ahs_slice_packer #(
     reg     [     DESC_PTR_W:0] desc_level;
     reg     [      TOTAL_W-1:0] desc_total;
     wire                        desc_push;
+    reg                         alive_q;
     wire                        desc_pop;
 
     integer                     bank;
@@ -129,7 +137,17 @@ module ahs_slice_packer #(
         end
     end
 
-    assign desc_ready = (desc_level != DESC_FULL);
+    // No descriptor is taken while in reset, so desc_ready waits for the
+    // first clock after it.
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            alive_q <= 1'b0;
+        end else begin
+            alive_q <= 1'b1;
+        end
+    end
+
+    assign desc_ready = alive_q && (desc_level != DESC_FULL);
     assign desc_push  = desc_valid && desc_ready;
 
     always @(posedge clk) begin
@@ -179,10 +197,10 @@ module ahs_slice_packer #(
     // Every issued op holds one beat reservation until its beat leaves the
     // beat FIFO, or until the merge finds that a hit op made no beat. Ops are
     // issued only with a free reservation, so the pipeline never stalls.
-    reg  [              1:0] ctl_state;
-    reg  [BANKS*COUNT_W-1:0] ctl_remaining;
-    reg                      ctl_partial;
-    reg  [   BEAT_LVL_W-1:0] beat_reserved;
+    reg  [              1:0] slice_state;
+    reg  [BANKS*COUNT_W-1:0] slice_remaining;
+    reg                      slice_partial;
+    reg  [ BEAT_LEVEL_W-1:0] beat_reserved;
     reg  [        BANKS-1:0] lane_last;
     wire                     can_issue;
     wire [        BANKS-1:0] lane_take;
@@ -198,8 +216,8 @@ module ahs_slice_packer #(
     genvar lane;
     generate
         for (lane = 0; lane < BANKS; lane = lane + 1) begin : g_lane_ready
-            assign lane_ready[lane] = (ctl_state == ST_HITS) && can_issue &&
-                (ctl_remaining[lane*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}});
+            assign lane_ready[lane] = (slice_state == SLICE_HITS) && can_issue &&
+                (slice_remaining[lane*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}});
         end
     endgenerate
 
@@ -207,56 +225,56 @@ module ahs_slice_packer #(
 
     always @(*) begin
         for (bank = 0; bank < BANKS; bank = bank + 1) begin
-            lane_last[bank] = (ctl_remaining[bank*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}}) ||
-                ((ctl_remaining[bank*COUNT_W+:COUNT_W] == {{(COUNT_W - 1) {1'b0}}, 1'b1}) &&
+            lane_last[bank] = (slice_remaining[bank*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}}) ||
+                ((slice_remaining[bank*COUNT_W+:COUNT_W] == {{(COUNT_W - 1) {1'b0}}, 1'b1}) &&
                  lane_take[bank]);
         end
     end
 
     assign hits_done     = &lane_last;
-    assign issue_header  = (ctl_state == ST_IDLE) && head_valid && can_issue;
-    assign issue_hits    = (ctl_state == ST_HITS) && (|lane_take);
-    assign issue_flush   = (ctl_state == ST_FLUSH) && can_issue;
-    assign issue_trailer = (ctl_state == ST_TRAILER) && can_issue;
+    assign issue_header  = (slice_state == SLICE_IDLE) && head_valid && can_issue;
+    assign issue_hits    = (slice_state == SLICE_HITS) && (|lane_take);
+    assign issue_flush   = (slice_state == SLICE_FLUSH) && can_issue;
+    assign issue_trailer = (slice_state == SLICE_TRAILER) && can_issue;
     assign issue         = issue_header || issue_hits || issue_flush || issue_trailer;
     assign desc_pop      = issue_trailer;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            ctl_state     <= ST_IDLE;
-            ctl_remaining <= {(BANKS * COUNT_W) {1'b0}};
-            ctl_partial   <= 1'b0;
+            slice_state     <= SLICE_IDLE;
+            slice_remaining <= {(BANKS * COUNT_W) {1'b0}};
+            slice_partial   <= 1'b0;
         end else begin
-            case (ctl_state)
-                ST_IDLE: begin
+            case (slice_state)
+                SLICE_IDLE: begin
                     if (issue_header) begin
-                        ctl_remaining <= head_count;
-                        ctl_partial   <= (head_total[FILL_W-1:0] != {FILL_W{1'b0}});
+                        slice_remaining <= head_count;
+                        slice_partial   <= (head_total[FILL_W-1:0] != {FILL_W{1'b0}});
                         if (head_total == {TOTAL_W{1'b0}}) begin
-                            ctl_state <= ST_TRAILER;
+                            slice_state <= SLICE_TRAILER;
                         end else begin
-                            ctl_state <= ST_HITS;
+                            slice_state <= SLICE_HITS;
                         end
                     end
                 end
-                ST_HITS: begin
+                SLICE_HITS: begin
                     for (bank = 0; bank < BANKS; bank = bank + 1) begin
                         if (lane_take[bank]) begin
-                            ctl_remaining[bank*COUNT_W+:COUNT_W] <= ctl_remaining[bank*COUNT_W+:COUNT_W] - 1'b1;
+                            slice_remaining[bank*COUNT_W+:COUNT_W] <= slice_remaining[bank*COUNT_W+:COUNT_W] - 1'b1;
                         end
                     end
                     if (hits_done) begin
-                        ctl_state <= ctl_partial ? ST_FLUSH : ST_TRAILER;
+                        slice_state <= slice_partial ? SLICE_FLUSH : SLICE_TRAILER;
                     end
                 end
-                ST_FLUSH: begin
+                SLICE_FLUSH: begin
                     if (issue_flush) begin
-                        ctl_state <= ST_TRAILER;
+                        slice_state <= SLICE_TRAILER;
                     end
                 end
                 default: begin
                     if (issue_trailer) begin
-                        ctl_state <= ST_IDLE;
+                        slice_state <= SLICE_IDLE;
                     end
                 end
             endcase
@@ -321,7 +339,7 @@ module ahs_slice_packer #(
     // ------------------------------------------------------------------------
     reg                             s2_valid;
     reg     [                  1:0] s2_op;
-    reg     [       LANE_CNT_W-1:0] s2_count;
+    reg     [     LANE_COUNT_W-1:0] s2_count;
     reg     [BANKS*AHS_ENTRY_W-1:0] s2_word;
     reg     [                 29:0] s2_seq;
     reg     [                 29:0] s2_bucket;
@@ -329,17 +347,17 @@ module ahs_slice_packer #(
     reg     [                 31:0] s2_skipped;
     reg     [          TOTAL_W-1:0] s2_total;
     reg                             s2_lost;
-    reg     [       LANE_CNT_W-1:0] lane_pos   [0:BANKS-1];
-    reg     [       LANE_CNT_W-1:0] pack_count;
+    reg     [     LANE_COUNT_W-1:0] lane_pos   [0:BANKS-1];
+    reg     [     LANE_COUNT_W-1:0] pack_count;
     reg     [BANKS*AHS_ENTRY_W-1:0] pack_word;
 
     integer                         slot;
 
     always @(*) begin
-        pack_count = {LANE_CNT_W{1'b0}};
+        pack_count = {LANE_COUNT_W{1'b0}};
         for (bank = 0; bank < BANKS; bank = bank + 1) begin
             lane_pos[bank] = pack_count;
-            pack_count     = pack_count + {{(LANE_CNT_W - 1) {1'b0}}, s1_lane_valid[bank]};
+            pack_count     = pack_count + {{(LANE_COUNT_W - 1) {1'b0}}, s1_lane_valid[bank]};
         end
     end
 
@@ -347,7 +365,7 @@ module ahs_slice_packer #(
         pack_word = {(BANKS * AHS_ENTRY_W) {1'b0}};
         for (slot = 0; slot < BANKS; slot = slot + 1) begin
             for (bank = slot; bank < BANKS; bank = bank + 1) begin
-                if (s1_lane_valid[bank] && (lane_pos[bank] == slot[LANE_CNT_W-1:0])) begin
+                if (s1_lane_valid[bank] && (lane_pos[bank] == slot[LANE_COUNT_W-1:0])) begin
                     pack_word[slot*AHS_ENTRY_W+:AHS_ENTRY_W] =
                         pack_word[slot*AHS_ENTRY_W+:AHS_ENTRY_W] |
                         s1_lane_entry[bank*AHS_ENTRY_W+:AHS_ENTRY_W];
@@ -360,7 +378,7 @@ module ahs_slice_packer #(
         if (!rst_n) begin
             s2_valid <= 1'b0;
             s2_op    <= OP_HITS;
-            s2_count <= {LANE_CNT_W{1'b0}};
+            s2_count <= {LANE_COUNT_W{1'b0}};
         end else begin
             s2_valid <= s1_valid;
             s2_op    <= s1_op;
@@ -383,10 +401,10 @@ module ahs_slice_packer #(
     // ------------------------------------------------------------------------
     // Stage 3: merge into the beat accumulator and beat assembly
     // ------------------------------------------------------------------------
-    // The accumulator holds the first acc_fill words of a data beat. Words at
-    // or above acc_fill are never read, so only acc_fill is reset.
-    reg     [AHS_BEAT_HITS*AHS_ENTRY_W-1:0] acc_word;
-    reg     [                   FILL_W-1:0] acc_fill;
+    // The accumulator holds the first partial_fill words of a data beat. Words at
+    // or above partial_fill are never read, so only partial_fill is reset.
+    reg     [AHS_BEAT_HITS*AHS_ENTRY_W-1:0] partial_word;
+    reg     [                   FILL_W-1:0] partial_fill;
     reg     [       WINDOW*AHS_ENTRY_W-1:0] merge_window;
     wire    [                     FILL_W:0] merge_total;
     wire                                    merge_full;
@@ -403,13 +421,13 @@ module ahs_slice_packer #(
     always @(*) begin
         merge_window = {(WINDOW * AHS_ENTRY_W) {1'b0}};
         for (word = 0; word < AHS_BEAT_HITS; word = word + 1) begin
-            if (word < acc_fill) begin
-                merge_window[word*AHS_ENTRY_W+:AHS_ENTRY_W] = acc_word[word*AHS_ENTRY_W+:AHS_ENTRY_W];
+            if (word < partial_fill) begin
+                merge_window[word*AHS_ENTRY_W+:AHS_ENTRY_W] = partial_word[word*AHS_ENTRY_W+:AHS_ENTRY_W];
             end
         end
         for (slot = 0; slot < BANKS; slot = slot + 1) begin
             for (shift = 0; shift < AHS_BEAT_HITS; shift = shift + 1) begin
-                if (acc_fill == shift[FILL_W-1:0]) begin
+                if (partial_fill == shift[FILL_W-1:0]) begin
                     merge_window[(slot+shift)*AHS_ENTRY_W+:AHS_ENTRY_W] =
                         merge_window[(slot+shift)*AHS_ENTRY_W+:AHS_ENTRY_W] |
                         s2_word[slot*AHS_ENTRY_W+:AHS_ENTRY_W];
@@ -418,25 +436,25 @@ module ahs_slice_packer #(
         end
     end
 
-    assign merge_total = {1'b0, acc_fill} + {{(FILL_W + 1 - LANE_CNT_W) {1'b0}}, s2_count};
+    assign merge_total = {1'b0, partial_fill} + {{(FILL_W + 1 - LANE_COUNT_W) {1'b0}}, s2_count};
     assign merge_full  = merge_total[FILL_W];
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            acc_fill <= {FILL_W{1'b0}};
+            partial_fill <= {FILL_W{1'b0}};
         end else if (s2_valid && (s2_op == OP_HITS)) begin
-            acc_fill <= merge_total[FILL_W-1:0];
+            partial_fill <= merge_total[FILL_W-1:0];
         end else if (s2_valid && (s2_op == OP_FLUSH)) begin
-            acc_fill <= {FILL_W{1'b0}};
+            partial_fill <= {FILL_W{1'b0}};
         end
     end
 
     always @(posedge clk) begin
         if (s2_valid && (s2_op == OP_HITS)) begin
             if (merge_full) begin
-                acc_word <= merge_window[WINDOW*AHS_ENTRY_W-1:AHS_BEAT_HITS*AHS_ENTRY_W];
+                partial_word <= merge_window[WINDOW*AHS_ENTRY_W-1:AHS_BEAT_HITS*AHS_ENTRY_W];
             end else begin
-                acc_word <= merge_window[AHS_BEAT_HITS*AHS_ENTRY_W-1:0];
+                partial_word <= merge_window[AHS_BEAT_HITS*AHS_ENTRY_W-1:0];
             end
         end
     end
@@ -458,7 +476,7 @@ module ahs_slice_packer #(
                 beat_user         = AHS_BEAT_HEADER;
                 beat_data[31:24]  = AHS_HEADER_MAGIC;
                 beat_data[23:16]  = s2_epoch;
-                beat_data[15:0]   = {{(HDR_COUNT_W - TOTAL_W) {1'b0}}, s2_total};
+                beat_data[15:0]   = {{(HEADER_COUNT_W - TOTAL_W) {1'b0}}, s2_total};
                 beat_data[61:32]  = s2_bucket;
                 beat_data[95:64]  = s2_skipped;
                 beat_data[125:96] = s2_seq;
@@ -484,7 +502,7 @@ module ahs_slice_packer #(
                     };
                 end
                 if (!merge_full) begin
-                    beat_words = {1'b0, acc_fill};
+                    beat_words = {1'b0, partial_fill};
                 end
             end
         endcase
@@ -500,19 +518,19 @@ module ahs_slice_packer #(
     // Events are registered, counted, then added, one adder per stage. A
     // total is copied into the trailer and restarts with the increment of
     // the same cycle, so every drop lands in exactly one trailer.
-    reg [     LINKS-1:0] ev_masked_q;
-    reg [     LINKS-1:0] ev_range_q;
-    reg [     LINKS-1:0] ev_late_ext_q;
-    reg [     LINKS-1:0] ev_late_rtr_q;
-    reg [     LINKS-1:0] ev_early_q;
-    reg [     LINKS-1:0] ev_quota_q;
-    reg [     LINKS-1:0] ev_overflow_q;
-    reg [LATE_CNT_W-1:0] inc_masked;
-    reg [LATE_CNT_W-1:0] inc_range;
-    reg [LATE_CNT_W-1:0] inc_late;
-    reg [LATE_CNT_W-1:0] inc_early;
-    reg [LATE_CNT_W-1:0] inc_quota;
-    reg [LATE_CNT_W-1:0] inc_overflow;
+    reg [       LINKS-1:0] ev_masked_q;
+    reg [       LINKS-1:0] ev_range_q;
+    reg [       LINKS-1:0] ev_late_ext_q;
+    reg [       LINKS-1:0] ev_late_rtr_q;
+    reg [       LINKS-1:0] ev_early_q;
+    reg [       LINKS-1:0] ev_quota_q;
+    reg [       LINKS-1:0] ev_overflow_q;
+    reg [LATE_COUNT_W-1:0] increment_masked;
+    reg [LATE_COUNT_W-1:0] increment_range;
+    reg [LATE_COUNT_W-1:0] increment_late;
+    reg [LATE_COUNT_W-1:0] increment_early;
+    reg [LATE_COUNT_W-1:0] increment_quota;
+    reg [LATE_COUNT_W-1:0] increment_overflow;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -536,19 +554,19 @@ module ahs_slice_packer #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            inc_masked   <= {LATE_CNT_W{1'b0}};
-            inc_range    <= {LATE_CNT_W{1'b0}};
-            inc_late     <= {LATE_CNT_W{1'b0}};
-            inc_early    <= {LATE_CNT_W{1'b0}};
-            inc_quota    <= {LATE_CNT_W{1'b0}};
-            inc_overflow <= {LATE_CNT_W{1'b0}};
+            increment_masked   <= {LATE_COUNT_W{1'b0}};
+            increment_range    <= {LATE_COUNT_W{1'b0}};
+            increment_late     <= {LATE_COUNT_W{1'b0}};
+            increment_early    <= {LATE_COUNT_W{1'b0}};
+            increment_quota    <= {LATE_COUNT_W{1'b0}};
+            increment_overflow <= {LATE_COUNT_W{1'b0}};
         end else begin
-            inc_masked   <= {1'b0, ones_count(ev_masked_q)};
-            inc_range    <= {1'b0, ones_count(ev_range_q)};
-            inc_late     <= {1'b0, ones_count(ev_late_ext_q)} + {1'b0, ones_count(ev_late_rtr_q)};
-            inc_early    <= {1'b0, ones_count(ev_early_q)};
-            inc_quota    <= {1'b0, ones_count(ev_quota_q)};
-            inc_overflow <= {1'b0, ones_count(ev_overflow_q)};
+            increment_masked <= {1'b0, ones_count(ev_masked_q)};
+            increment_range <= {1'b0, ones_count(ev_range_q)};
+            increment_late <= {1'b0, ones_count(ev_late_ext_q)} + {1'b0, ones_count(ev_late_rtr_q)};
+            increment_early <= {1'b0, ones_count(ev_early_q)};
+            increment_quota <= {1'b0, ones_count(ev_quota_q)};
+            increment_overflow <= {1'b0, ones_count(ev_overflow_q)};
         end
     end
 
@@ -561,19 +579,19 @@ module ahs_slice_packer #(
             drop_quota    <= {DROP_W{1'b0}};
             drop_overflow <= {DROP_W{1'b0}};
         end else if (trailer_capture) begin
-            drop_masked   <= {{(DROP_W - LATE_CNT_W) {1'b0}}, inc_masked};
-            drop_range    <= {{(DROP_W - LATE_CNT_W) {1'b0}}, inc_range};
-            drop_late     <= {{(DROP_W - LATE_CNT_W) {1'b0}}, inc_late};
-            drop_early    <= {{(DROP_W - LATE_CNT_W) {1'b0}}, inc_early};
-            drop_quota    <= {{(DROP_W - LATE_CNT_W) {1'b0}}, inc_quota};
-            drop_overflow <= {{(DROP_W - LATE_CNT_W) {1'b0}}, inc_overflow};
+            drop_masked   <= {{(DROP_W - LATE_COUNT_W) {1'b0}}, increment_masked};
+            drop_range    <= {{(DROP_W - LATE_COUNT_W) {1'b0}}, increment_range};
+            drop_late     <= {{(DROP_W - LATE_COUNT_W) {1'b0}}, increment_late};
+            drop_early    <= {{(DROP_W - LATE_COUNT_W) {1'b0}}, increment_early};
+            drop_quota    <= {{(DROP_W - LATE_COUNT_W) {1'b0}}, increment_quota};
+            drop_overflow <= {{(DROP_W - LATE_COUNT_W) {1'b0}}, increment_overflow};
         end else begin
-            drop_masked   <= add_saturate(drop_masked, inc_masked);
-            drop_range    <= add_saturate(drop_range, inc_range);
-            drop_late     <= add_saturate(drop_late, inc_late);
-            drop_early    <= add_saturate(drop_early, inc_early);
-            drop_quota    <= add_saturate(drop_quota, inc_quota);
-            drop_overflow <= add_saturate(drop_overflow, inc_overflow);
+            drop_masked   <= add_saturate(drop_masked, increment_masked);
+            drop_range    <= add_saturate(drop_range, increment_range);
+            drop_late     <= add_saturate(drop_late, increment_late);
+            drop_early    <= add_saturate(drop_early, increment_early);
+            drop_quota    <= add_saturate(drop_quota, increment_quota);
+            drop_overflow <= add_saturate(drop_overflow, increment_overflow);
         end
     end
 
@@ -585,7 +603,7 @@ module ahs_slice_packer #(
     reg  [                1:0] beat_user_mem [0:BEAT_DEPTH-1];
     reg  [     BEAT_PTR_W-1:0] beat_wr_ptr;
     reg  [     BEAT_PTR_W-1:0] beat_rd_ptr;
-    reg  [     BEAT_LVL_W-1:0] beat_level;
+    reg  [   BEAT_LEVEL_W-1:0] beat_level;
     wire                       beat_pop;
     reg                        out_valid;
     reg  [     AHS_AXIS_W-1:0] out_data;
@@ -602,14 +620,14 @@ module ahs_slice_packer #(
         end
     end
 
-    assign beat_pop = (beat_level != {BEAT_LVL_W{1'b0}}) && (!out_valid || m_axis_tready);
+    assign beat_pop = (beat_level != {BEAT_LEVEL_W{1'b0}}) && (!out_valid || m_axis_tready);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             beat_wr_ptr   <= {BEAT_PTR_W{1'b0}};
             beat_rd_ptr   <= {BEAT_PTR_W{1'b0}};
-            beat_level    <= {BEAT_LVL_W{1'b0}};
-            beat_reserved <= {BEAT_LVL_W{1'b0}};
+            beat_level    <= {BEAT_LEVEL_W{1'b0}};
+            beat_reserved <= {BEAT_LEVEL_W{1'b0}};
         end else begin
             if (beat_push) begin
                 beat_wr_ptr <= beat_wr_ptr + 1'b1;
@@ -622,8 +640,8 @@ module ahs_slice_packer #(
             end else if (beat_pop && !beat_push) begin
                 beat_level <= beat_level - 1'b1;
             end
-            beat_reserved <= beat_reserved + {{(BEAT_LVL_W - 1) {1'b0}}, issue} -
-                {{(BEAT_LVL_W - 1) {1'b0}}, merge_release} - {{(BEAT_LVL_W - 1) {1'b0}}, beat_pop};
+            beat_reserved <= beat_reserved + {{(BEAT_LEVEL_W - 1) {1'b0}}, issue} -
+                {{(BEAT_LEVEL_W - 1) {1'b0}}, merge_release} - {{(BEAT_LEVEL_W - 1) {1'b0}}, beat_pop};
         end
     end
 

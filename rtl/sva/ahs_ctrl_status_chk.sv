@@ -25,7 +25,7 @@ module ahs_ctrl_status_chk #(
     input wire [31:0] br_wdata,
     input wire [ 3:0] br_strb,
     input wire        br_idle,
-    input wire [ 1:0] ap_state
+    input wire [ 1:0] apb_state
 );
 
     // A setup phase counts only when sampled out of reset.
@@ -39,8 +39,10 @@ module ahs_ctrl_status_chk #(
     // ------------------------------------------------------------------------
     // APB responses
     // ------------------------------------------------------------------------
+    // From the second edge of a reset, because a simulation that starts
+    // with the reset already low has no edge to clear the flops at once.
     a_pready_reset :
-    assert property (@(posedge clk) !rst_n |-> !apb_pready)
+    assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !apb_pready)
     else $error("PREADY while in reset");
 
     a_pready_access :
@@ -114,7 +116,7 @@ module ahs_ctrl_status_chk #(
     else $error("bridge request launched while the link domain is in reset");
 
     a_state_known :
-    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ap_state))
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(apb_state))
     else $error("APB state unknown");
 
 endmodule
@@ -140,5 +142,5 @@ bind ahs_ctrl_status ahs_ctrl_status_chk #(
     .br_wdata     (br_wdata),
     .br_strb      (br_strb),
     .br_idle      (br_idle),
-    .ap_state     (ap_state)
+    .apb_state    (apb_state)
 );

@@ -29,7 +29,7 @@ module ahs_slice_packer_chk #(
     input wire [         2:0] beat_level,
     input wire [         2:0] beat_reserved,
     input wire [         2:0] desc_level,
-    input wire [         2:0] acc_fill,
+    input wire [         2:0] partial_fill,
     input wire                trailer_capture
 );
 
@@ -190,7 +190,7 @@ module ahs_slice_packer_chk #(
     else $error("beat FIFO or reservation out of range");
 
     a_trailer_empty_acc :
-    assert property (@(posedge clk) disable iff (!rst_n) trailer_capture |-> (acc_fill == 3'd0))
+    assert property (@(posedge clk) disable iff (!rst_n) trailer_capture |-> (partial_fill == 3'd0))
     else $error("trailer formed with hits still in the accumulator");
 
 endmodule
@@ -220,6 +220,6 @@ bind ahs_slice_packer ahs_slice_packer_chk #(
     .beat_level     (beat_level),
     .beat_reserved  (beat_reserved),
     .desc_level     (desc_level),
-    .acc_fill       (acc_fill),
+    .partial_fill   (partial_fill),
     .trailer_capture(trailer_capture)
 );
