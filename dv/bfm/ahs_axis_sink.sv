@@ -95,7 +95,7 @@ module ahs_axis_sink #(
     bit [31:0] keep_exp;
 
     // Nothing leaves while the sort domain is in reset
-    if (!rst_pin_n) begin
+    if (!rst_pin_n || $time < 2) begin
       if (tvalid === 1'b1) fmt(1'b0, "m_axis_tvalid high during sort-domain reset");
       wait_valid = 1'b0;
     end else begin

@@ -269,12 +269,12 @@ module ahs_link_bfm #(
 
     // Frame start
     if (tx_bytes.size() == 0 && !bfm_babble[LINK] && !bfm_hold[LINK]) begin
-      if (ready_hit.size() >= AHS_MAX_HITS ||
-          (ready_hit.size() > 0 && (now_edge - ready_since[0] >= bfm_wait[LINK] || bfm_flush[LINK]))) begin
-        build_frame(edge_next, AHS_MAX_HITS);
-      end else if (bfm_empty_frames[LINK] > 0) begin
+      if (bfm_empty_frames[LINK] > 0) begin
         bfm_empty_frames[LINK]--;
         build_frame(edge_next, 0);
+      end else if (ready_hit.size() >= AHS_MAX_HITS ||
+          (ready_hit.size() > 0 && (now_edge - ready_since[0] >= bfm_wait[LINK] || bfm_flush[LINK]))) begin
+        build_frame(edge_next, AHS_MAX_HITS);
       end
     end
     if (ready_hit.size() == 0) bfm_flush[LINK] = 1'b0;

@@ -54,6 +54,7 @@ package ahs_model_pkg;
   longint        fwd_lo;
   longint        fwd_hi;
   longint        out_per_link[16];
+  longint        out_per_link_rst[16];   // since the last sort-domain reset
   longint        hits_total;
   int            worst_latency;
   int            latency_count;
@@ -385,6 +386,17 @@ package ahs_model_pkg;
       if (unknown) link_known[l] = 1'b0;
 
       // Forwarded hits
+      if (unknown) begin
+        for (int j = 0; j < fr.nhits; j++) begin
+          hi = frame_hits[fr.first_hit + j];
+          hit_predicted[hi] = 1'b1;
+          s = classify(hi, fr, fr.epoch, b);
+          hit_set[hi] = SET_ANY;
+          hit_place[hi] = fr.epoch;
+          hit_bucket[hi] = b;
+        end
+        continue;
+      end
       if (outcome != OUT_GOOD || ri == 0) continue;
       frame_epoch(fr.comma_edge, e_before, e_after);
       for (int j = 0; j < fr.nhits; j++) begin
@@ -568,6 +580,7 @@ package ahs_model_pkg;
     fwd_hi = 0;
     hits_total = 0;
     for (int i = 0; i < 16; i++) out_per_link[i] = 0;
+    for (int i = 0; i < 16; i++) out_per_link_rst[i] = 0;
 
     // Predicted multisets and cause bounds
     foreach (hit_set[hi]) begin
@@ -616,6 +629,8 @@ package ahs_model_pkg;
         w = out_words[sl.first_word + i];
         l = w[31:28];
         out_per_link[l]++;
+        if (sort_reset_off.size() == 0 || sl.t_header > sort_reset_off[sort_reset_off.size() - 1])
+          out_per_link_rst[l]++;
         out_total++;
         if (cfg_wild_links[l]) continue;
         k = hit_key(sl.epoch_true, sl.b, w);
@@ -657,6 +672,7 @@ package ahs_model_pkg;
       end
     end
     check(fails == 0, $sformatf("%0d output hits differ from the model", fails));
+    if (fails > 0) explain_misses(out_cnt, pred_poss);
 
     // Banks that reached SLOTS
     foreach (grp_bank_lo[key]) begin
@@ -692,6 +708,31 @@ package ahs_model_pkg;
                       fwd_hi));
     end
     return fails;
+  endfunction
+
+  // Prints the sent hits behind the first unexpected output words
+  function automatic void explain_misses(input int out_cnt[longint], input int pred_poss[longint]);
+    int     shown;
+    longint k;
+    int     w;
+    frame_rec_t fr;
+    shown = 0;
+    foreach (out_cnt[key]) begin
+      if (pred_poss.exists(key) && out_cnt[key] <= pred_poss[key]) continue;
+      w = int'(key[31:0]);
+      foreach (hit_log[hi]) begin
+        if (hit_log[hi].link == w[31:28] && hit_log[hi].column == w[27:20] && hit_log[hi].row == w[19:12] &&
+            hit_log[hi].tot == w[11:7] && shown < 5) begin
+          shown++;
+          if (hit_log[hi].frame >= 0) fr = frame_log[hit_log[hi].frame];
+          else fr = '0;
+          $display("    sent: link %0d epoch %0d T %0d frame %0d (kind %0d comma %0d last %0d R_last %0d) set 0x%03x B %0d placed in %0d",
+                   hit_log[hi].link, hit_log[hi].epoch, hit_log[hi].t_true, hit_log[hi].frame, fr.kind,
+                   fr.comma_edge, fr.last_edge, fr.last_edge - epoch_start[hit_log[hi].epoch], hit_set[hi],
+                   hit_bucket[hi], hit_place[hi]);
+        end
+      end
+    end
   endfunction
 
   function automatic string cause_name(input int c);

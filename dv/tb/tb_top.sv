@@ -20,11 +20,18 @@ module tb_top;
   // ==========================================================================
   logic link_clk = 1'b0;
   logic sort_clk = 1'b0;
-  logic link_rst_n = 1'b0;
-  logic sort_rst_n = 1'b0;
+  logic link_rst_n = 1'b1;
+  logic sort_rst_n = 1'b1;
   int   sort_jitter_ps;
 
   always #(LINK_HALF) link_clk = ~link_clk;
+
+  // A falling edge on both pins clears every asynchronously reset flop
+  initial begin
+    #1;
+    link_rst_n = 1'b0;
+    sort_rst_n = 1'b0;
+  end
 
   initial begin
     if (!$value$plusargs("JITTER=%d", sort_jitter_ps)) sort_jitter_ps = 0;

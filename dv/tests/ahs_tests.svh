@@ -77,6 +77,7 @@ endtask
 
 // Both resets, then idle clocks
 task automatic reset_all();
+  if ($time < 2) #2;
   link_rst_n = 1'b0;
   sort_rst_n = 1'b0;
   repeat (4) @(posedge link_clk);
@@ -89,9 +90,35 @@ endtask
 
 // Every link sends empty frames until the receivers lock
 task automatic lock_links(input int frames = 3);
-  bit [31:0] data;
+  int waited;
+  bit busy;
   for (int l = 0; l < LINKS; l++) bfm_empty_frames[l] = frames;
-  wait_links_idle();
+  waited = 0;
+  do begin
+    @(posedge link_clk);
+    busy = 1'b0;
+    for (int l = 0; l < LINKS; l++) if (bfm_empty_frames[l] > 0) busy = 1'b1;
+    waited++;
+  end while (busy && waited < 100000);
+  check(!busy, "link BFMs did not send their lock frames");
+  // the last lock frame is at most 5 bytes
+  repeat (8) @(posedge link_clk);
+endtask
+
+// Injected hits of one link sent while other traffic may go on
+task automatic send_injected(input int link);
+  int  waited;
+  bit  pending;
+  bfm_flush[link] = 1'b1;
+  waited = 0;
+  do begin
+    @(posedge link_clk);
+    pending = bfm_busy_now[link];
+    foreach (inject_q[i]) if (hit_log[inject_q[i]].link == link) pending = 1'b1;
+    waited++;
+  end while ((pending || bfm_flush[link]) && waited < 100000);
+  check(!pending, $sformatf("injected hits of link %0d not sent", link));
+  repeat (2) @(posedge link_clk);
 endtask
 
 task automatic wait_links_idle(input int timeout_ticks = 100000);
@@ -189,8 +216,8 @@ task automatic check_stats(input bit link_side = 1'b1);
         check(longint'(v[6]) == bfm_symbols[l], $sformatf("link %0d SYMBOL %0d, sent %0d", l, v[6], bfm_symbols[l]));
       end
     end
-    check(longint'(v[15]) == out_per_link[l], $sformatf("link %0d STORED %0d, output %0d", l, v[15],
-                                                        out_per_link[l]));
+    check(longint'(v[15]) == out_per_link_rst[l], $sformatf("link %0d STORED %0d, output %0d", l, v[15],
+                                                            out_per_link_rst[l]));
     if (!cfg_wild_links[l]) begin
       for (int c = 9; c < 15; c++) begin
         check(v[c] >= sort_lo[l][c-9] && v[c] <= sort_hi[l][c-9],
@@ -307,7 +334,6 @@ task automatic test_uc1(input real ready_prob, input bit latency_fail, input int
   bfm_util_on = 1'b0;
   quiesce();
   drain_run();
-  for (int l = 0; l < LINKS; l++) $display("link %0d sent %0d", l, bfm_hits_sent[l]);
   report_rates(t0, t1, s0, s1, o0, o1);
   run_model();
   check_stats();
@@ -506,6 +532,7 @@ task automatic test_reset_sort();
   bit [31:0] v;
   bit        err;
   longint    k;
+  longint    t_rise;
   bring_up(750);
   cfg_backpressure = 1'b1;
   traffic(25.0, 250);
@@ -521,18 +548,28 @@ task automatic test_reset_sort();
   check(run_active === 1'b1, "sort-domain reset alone ended the run");
   #(longint'(12) * 1000000);
 
-  // Long reset with a command offered during it
+  // Long reset: run_cmd_ready low from the fourth link edge after the pin falls
   @(negedge sort_clk);
   fork
     sort_reset_pulse(3000000);
     begin
-      @(negedge link_clk);
-      repeat (10) begin
+      repeat (3) @(posedge link_clk);
+      repeat (20) begin
         @(posedge link_clk);
-        check(run_cmd_ready !== 1'b1, "run_cmd_ready high while the sort domain is in reset");
+        check(run_cmd_ready !== 1'b1, "run_cmd_ready high 3 link clocks after the sort reset pin fell");
       end
     end
   join
+  t_rise = $time;
+
+  // First cycle after the reset: a link register through the bridge; PSLVERR
+  // is allowed only up to 16 link clocks after the pin rose
+  do begin
+    u_apb.apb_read(AHS_REG_LINK_ENABLE, v, err);
+    if (err) check($time - t_rise <= 17 * LINK_PERIOD,
+                   $sformatf("link register PSLVERR %0d ns after the sort reset ended", ($time - t_rise) / 1000));
+  end while (err && $time - t_rise < 40 * LINK_PERIOD);
+  check(!err && v == (1 << LINKS) - 1, $sformatf("LINK_ENABLE after sort reset 0x%08x err %0d", v, err));
   set_lateness(750);
   #(longint'(12) * 1000000);
   quiesce();
@@ -545,21 +582,21 @@ task automatic test_reset_link();
   bit [31:0] v;
   bit        err;
   longint    k;
+  longint    t_rise;
+  longint    t_fall;
   bring_up(750);
   traffic(25.0, 250);
   #(longint'(12) * 1000000);
 
-  // Link-domain reset alone ends the run and flushes the ring
+  // Link-domain reset alone ends the run and flushes the ring; a command is
+  // offered from the first cycle after the pin rises
   @(negedge link_clk);
-  fork
-    link_reset_pulse(500);
-    begin
-      // A bridge access while the link domain is in reset
-      #(100);
-    end
-  join
-  // Command offered from the first cycle after the pin rises
+  link_reset_pulse(500);
+  t_rise = $time;
   run_command(AHS_CMD_TS_RESET, k);
+  check(link_edge_time(k) - t_rise <= 17 * LINK_PERIOD,
+        $sformatf("first command after a link reset taken %0d link clocks after the pin rose",
+                  (link_edge_time(k) - t_rise) / LINK_PERIOD));
   check(run_active === 1'b0, "run_active set after a link-domain reset");
   wait_cmd_done();
   wait_stream_quiet();
@@ -568,20 +605,39 @@ task automatic test_reset_link();
   wait_cmd_done();
   #(longint'(12) * 1000000);
 
-  // Bridge access while the link domain is held in reset
+  // Link domain held in reset: an access started at the fall ends with
+  // PSLVERR within 4 access cycles, one started once STATUS bit 3 is set in
+  // the first access cycle
+  @(negedge sort_clk);
   link_rst_n = 1'b0;
   link_reset_on.push_back($time);
+  t_fall = $time;
   u_apb.apb_read(AHS_REG_LINK_ENABLE, v, err);
-  check(err, "link register read answered OKAY while the link domain is in reset");
-  check(u_apb.last_cycles == 1, $sformatf("PSLVERR came after %0d access cycles, expected 1", u_apb.last_cycles));
+  check(err, "link register read answered OKAY when the link reset pin fell");
+  check(u_apb.last_cycles <= 4, $sformatf("PSLVERR came after %0d access cycles, expected at most 4",
+                                         u_apb.last_cycles));
+  reg_expect(AHS_REG_STATUS, 32'h8, 32'h8, "STATUS bit 3 during link reset");
+  u_apb.apb_read(AHS_REG_LINK_ENABLE, v, err);
+  check(err && u_apb.last_cycles == 1, $sformatf("link register read in reset: PSLVERR %0d after %0d cycles",
+                                                err, u_apb.last_cycles));
   u_apb.apb_write(AHS_REG_LINK_ENABLE, 32'h0, err);
-  check(err, "link register write answered OKAY while the link domain is in reset");
+  check(err && u_apb.last_cycles == 1, $sformatf("link register write in reset: PSLVERR %0d after %0d cycles",
+                                                err, u_apb.last_cycles));
   #(longint'(1) * 1000000);
+  @(negedge link_clk);
   link_rst_n = 1'b1;
   link_reset_off.push_back($time);
   epoch_new(link_edge_at($time) + 3, 1'b0, 1'b0);
-  repeat (6) @(posedge link_clk);
-  reg_expect(AHS_REG_LINK_ENABLE, (1 << LINKS) - 1, '1, "LINK_ENABLE after link reset");
+  t_rise = $time;
+
+  // Access in the first cycle after the reset; PSLVERR only within the bound
+  do begin
+    u_apb.apb_read(AHS_REG_LINK_ENABLE, v, err);
+    if (err) check($time - t_rise <= 17 * LINK_PERIOD,
+                   $sformatf("link register PSLVERR %0d ns after the link reset ended", ($time - t_rise) / 1000));
+  end while (err && $time - t_rise < 40 * LINK_PERIOD);
+  check(!err && v == (1 << LINKS) - 1, $sformatf("LINK_ENABLE after link reset 0x%08x err %0d (write in reset must not act)",
+                                                 v, err));
   run_command(AHS_CMD_TS_RESET, k);
   wait_cmd_done();
   lock_links();
@@ -673,8 +729,7 @@ task automatic test_alias();
   #(longint'(4) * 1000000);
   observe_read_seq();
   for (int i = 0; i < 8; i++) inject(5, int'(r_now()) + 12, 8'(i), 8'h66);
-  bfm_flush[5] = 1'b1;
-  wait_links_idle();
+  send_injected(5);
   #(longint'(1) * 1000000);
   observe_read_seq();
   axis_stall = 1'b0;
@@ -753,8 +808,10 @@ task automatic test_regs();
   // Byte strobes
   reg_write(12'(AHS_REG_RANGE_BASE + 12), 32'h0000_7711, 1'b0, 4'b0001);
   reg_expect(12'(AHS_REG_RANGE_BASE + 12), 32'hFF11, '1, "ROW_RANGE[1] after a byte write");
-  reg_write(AHS_REG_LATENESS, 32'h0000_0200, 1'b0, 4'b0001);
-  reg_expect(AHS_REG_LATENESS, 32'h100, '1, "LATENESS after a low-byte write");
+  reg_write(AHS_REG_LATENESS, 32'h0000_0211, 1'b0, 4'b0010);
+  reg_expect(AHS_REG_LATENESS, 32'h264, '1, "LATENESS after a byte 1 write");
+  reg_write(AHS_REG_LATENESS, 32'h0000_0311, 1'b0, 4'b0001);
+  reg_expect(AHS_REG_LATENESS, 32'h211, '1, "LATENESS after a byte 0 write");
   reg_write(AHS_REG_EPOCH_EXPECT, 32'h5, 1'b0, 4'b0001);
   reg_expect(AHS_REG_EPOCH_EXPECT, 32'h5, '1, "EPOCH_EXPECT");
   reg_write(AHS_REG_EPOCH_EXPECT, 32'h0);
@@ -805,7 +862,7 @@ task automatic run_test(input string name);
     "smoke":      test_smoke();
     "uc1":        test_uc1(1.0, 1'b0, 54);
     "uc1_bp":     test_uc1(0.6, 1'b0, 50);
-    "latency":    test_uc1(1.0, 1'b1, 66);
+    "latency":    test_uc1(1.0, 1'b1, 70);
     "long_bp":    test_long_bp();
     "run_ctrl":   test_run_ctrl();
     "uc2":        test_uc2();
