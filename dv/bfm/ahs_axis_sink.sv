@@ -50,6 +50,7 @@ module ahs_axis_sink #(
   bit              have_prev;
   slice_rec_t      prev;
   int              format_errors;
+  bit              rst_seen_low;
 
   // Beat held while waiting
   bit              wait_valid;
@@ -94,11 +95,15 @@ module ahs_axis_sink #(
     int        valid_words;
     bit [31:0] keep_exp;
 
-    // Nothing leaves while the sort domain is in reset
+    // Nothing leaves while the sort domain is in reset; the check starts at
+    // the second edge, because a flop that starts at a random value without
+    // a reset edge clears only at its first clock edge
     if (!rst_pin_n || $time < 2) begin
-      if (tvalid === 1'b1) fmt(1'b0, "m_axis_tvalid high during sort-domain reset");
+      if (tvalid === 1'b1 && rst_seen_low) fmt(1'b0, "m_axis_tvalid high during sort-domain reset");
+      rst_seen_low = 1'b1;
       wait_valid = 1'b0;
     end else begin
+      rst_seen_low = 1'b0;
 
       // Held beat must stay stable
       if (wait_valid) begin

@@ -673,6 +673,8 @@ endfunction
 task automatic test_corners();
   longint r;
   int     b;
+  int     bank_links;
+  int     quota_used;
   bring_up(750);
 
   // Hits straddling the 11-bit wrap: wait until R is just past 2048
@@ -696,15 +698,17 @@ task automatic test_corners();
     wait_links_idle();
   end
 
-  // Quota and a full bank together: links 0, 4 and 8 share bank 0
-  set_quota(SLOTS / 2);
+  // Quota and a full bank together on bank 0. With one link in the bank the
+  // quota is SLOTS and the hit after SLOTS meets both limits; with more links
+  // each sends the quota and the last one hit more, so the bank overflows and
+  // the last hit meets both.
+  bank_links = 0;
+  for (int l = 0; l < LINKS; l += BANKS) bank_links++;
+  quota_used = (bank_links == 1) ? SLOTS : (SLOTS * 3) / 4;
+  set_quota(quota_used);
   r = r_now();
-  for (int i = 0; i < SLOTS / 2; i++) begin
-    inject(0, int'(r) - 4, 8'(i), 8'h50);
-    inject(4, int'(r) - 4, 8'(i), 8'h51);
-  end
-  if (LINKS > 8) begin
-    for (int i = 0; i < SLOTS / 2 + 1; i++) inject(8, int'(r) - 4, 8'(i), 8'h52);
+  for (int l = 0; l < LINKS; l += BANKS) begin
+    for (int i = 0; i < quota_used + ((l + BANKS >= LINKS) ? 1 : 0); i++) inject(l, int'(r) - 4, 8'(i), 8'(8'h50 + l));
   end
   for (int l = 0; l < LINKS; l++) bfm_flush[l] = 1'b1;
   wait_links_idle();
@@ -712,8 +716,10 @@ task automatic test_corners();
   quiesce();
   drain_run();
   run_model();
-  check(trailer_sum[4] >= 1, "no quota drop in the quota and full bank case");
-  check(trailer_sum[5] >= 1, "no overflow drop in the quota and full bank case");
+  check(trailer_sum[4] == 1, $sformatf("quota drops %0d in the quota and full bank case, expected 1", trailer_sum[4]));
+  check(trailer_sum[5] == longint'(bank_links * quota_used - SLOTS),
+        $sformatf("overflow drops %0d in the quota and full bank case, expected %0d", trailer_sum[5],
+                  bank_links * quota_used - SLOTS));
   check_stats();
 endtask
 
@@ -854,6 +860,8 @@ task automatic test_regs();
   check(u_apb.last_cycles == 2, $sformatf("sort register read took %0d access cycles", u_apb.last_cycles));
 endtask
 
+`include "ahs_tests_more.svh"
+
 // ============================================================================
 // Test selection
 // ============================================================================
@@ -872,6 +880,8 @@ task automatic run_test(input string name);
     "corners":    test_corners();
     "alias":      test_alias();
     "regs":       test_regs();
+    "epoch_align": test_epoch_align();
+    "two_ts_reset_bp": test_two_ts_reset_bp();
     default: begin
       check(1'b0, {"unknown test ", name});
     end
