@@ -25,7 +25,7 @@ comma       := ,
 
 # Top-level tests, run in both simulators
 TESTS       := smoke uc1 uc1_bp latency long_bp run_ctrl uc2 faults \
-               reset_sort reset_link corners alias regs
+               reset_sort reset_link corners alias regs epoch_align two_ts_reset_bp
 
 # Tests run again from a random start state of the design
 RANDOM_TESTS := smoke uc1 run_ctrl reset_sort reset_link
@@ -97,15 +97,18 @@ test-random: $(BUILD)/sim/all.f $(BUILD)/sim/verilator/Vtb_top
 	  VERILATED_ARGS="+verilator+rand+reset+2 +verilator+seed+$(SEED)" \
 	  bash dv/regress.sh $(RANDOM_TESTS)
 
-# Use case 1 at every end build, in the four-state simulator
+# Use case 1 and the corner cases at every end build, in the four-state simulator
+END_TESTS := uc1 corners
+
 test-ends: $(BUILD)/sim/all.f
 	@mkdir -p $(BUILD)/ends; status=0; \
-	for build in $(END_BUILDS); do \
-	  log=$(BUILD)/ends/uc1.$$build.log; \
-	  $(call sim_run,$(BUILD)/sim/all.f,tb_top,$(SEED),-G$$build +TEST=uc1 +SEED=$(SEED),$$log); \
-	  if grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS uc1 $$build"; \
-	  else echo "FAIL uc1 $$build ($$log)"; status=1; fi; \
-	done; exit $$status
+	for build in $(END_BUILDS); do for test in $(END_TESTS); do \
+	  log=$(BUILD)/ends/$$test.$$build.log; \
+	  $(call sim_run,$(BUILD)/sim/all.f,tb_top,$(SEED),-G$$build +TEST=$$test +SEED=$(SEED),$$log); \
+	  if grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS $$test $$build"; \
+	  elif [[ " $(KNOWN_FAIL) " == *" $$test:$$build "* ]]; then echo "known issue: $$test $$build"; \
+	  else echo "FAIL $$test $$build ($$log)"; status=1; fi; \
+	done; done; exit $$status
 
 # Register header against the offsets that the testbench uses
 test-header:

@@ -59,15 +59,15 @@ The data path of one link and one bank is drawn below.
 
 Only the signals below cross between the two domains.
 
-======================== =========== ==========================================
-Crossing                 Direction   Method
-======================== =========== ==========================================
+======================== ============ ==========================================
+Crossing                 Direction    Method
+======================== ============ ==========================================
 Hits and run markers     link to sort Gray-pointer FIFO, published pointer
 Tick counter F           link to sort Registered gray code, two flops
 Barrier completion       sort to link Toggle, two flops
-Register bridge          both        Request and acknowledge toggles, data held
-Crossing control         both        Async-set capture, two flops, handshake
-======================== =========== ==========================================
+Register bridge          both         Request and acknowledge toggles, data held
+Crossing control         both         Async-set capture, two flops, handshake
+======================== ============ ==========================================
 
 The FIFO write side keeps a speculative pointer for the frame being parsed
 and a committed pointer. The pointer that the reader synchronizes is a third,

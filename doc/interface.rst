@@ -586,7 +586,7 @@ Offset Name          Domain Access Fields
                                    11:8 SYM_RUN 1..15 (reset 4), writes clamped
 0x108  LOCK_STATE    link   RO     LINKS-1:0 link is LOCKED
 0x10C  EPOCH_EXPECT  link   RW     LINKS-1:0 expected epoch bit per link
-0x110  EPOCH_SEEN    link   RO     LINKS-1:0 epoch bit of the last good frame
+0x110  EPOCH_SEEN    link   RO     LINKS-1:0 epoch bit of the last good or sync frame
 0x114  RUN_STATUS    link   RO/W1C 0 run active, 1 command pending,
                                    8 ILLEGAL (write 1 to clear)
 0x118  TICK          link   RO     F
