@@ -53,6 +53,10 @@ lint:
 	  slang -Irtl/include $(filter-out +incdir%,$(shell cat $(RTL_F))) $(MACRO_PORTS) \
 	    --top $(TOP) -Werror=default -q $$(make -s --no-print-directory params-of BUILD_NAME=$$build) || exit 1; \
 	done
+	@for file in $(filter-out +incdir%,$(shell cat $(RTL_F))); do \
+	  verible-verilog-format --indentation_spaces=4 --inplace=false $$file | diff -q $$file - > /dev/null \
+	    || { echo "lint: $$file is not in the Verible format"; exit 1; }; \
+	done
 	@echo "lint: passed"
 
 params-of:
@@ -79,7 +83,8 @@ $(BUILD)/sim/all.f: $(RTL_F) $(TB_F) $(SVA)
 	@mkdir -p $(@D)
 	( cat $(RTL_F); echo $(MACRO_MODEL); printf '%s\n' $(SVA); cat $(TB_F) ) > $@
 
-$(BUILD)/sim/verilator/Vtb_top: $(BUILD)/sim/all.f $(shell cat $(RTL_F) $(TB_F) | grep -v '^+') $(SVA)
+$(BUILD)/sim/verilator/Vtb_top: $(BUILD)/sim/all.f $(shell cat $(RTL_F) $(TB_F) | grep -v '^+') $(SVA) \
+                              $(MACRO_MODEL) $(wildcard dv/tests/*.svh)
 	$(VERILATOR_SIM) -f $(BUILD)/sim/all.f --top-module tb_top --Mdir $(BUILD)/sim/verilator \
 	    -o Vtb_top > $(BUILD)/sim/verilator.build.log 2>&1 || (tail -40 $(BUILD)/sim/verilator.build.log; exit 1)
 
