@@ -32,7 +32,9 @@ TESTS = {
     "ahs_reset_sync.v": "reset_sort",
 }
 SKIP = re.compile(r"^\s*(//|`|input|output|inout|wire|reg|integer|genvar|localparam|"
-                  r"parameter|module|endmodule|end|begin|else\s*$|\)|assert|cover)")
+                  r"parameter|module|endmodule|end|begin|else\s*$|\)|assert|cover)"
+                  r"|\bfor\s*\(|begin\s*:")
+RESET = re.compile(r"if\s*\(\s*!\s*rst_n\s*\)")
 CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready|hold|clear|==|!=")
 
 
@@ -62,9 +64,21 @@ def main():
     for path in sorted((ROOT / "rtl").glob("ahs_*.v")):
         if path.name not in TESTS:
             continue
+        depth = 0
         for number, line in enumerate(path.read_text().splitlines(), 1):
             code = line.split("//")[0].rstrip()
-            if not code.strip() or SKIP.match(code) or first_fault(code) is None:
+            # reset branches hold start values, not behaviour under test
+            if depth == 0 and RESET.search(code):
+                depth = code.count("begin") - code.count("end") or 1
+                continue
+            if depth > 0:
+                if depth == 1 and re.match(r"\s*end\s+else\b", code):
+                    depth = 0
+                    continue
+                depth += len(re.findall(r"\bbegin\b", code))
+                depth -= len(re.findall(r"\bend\b", code))
+                continue
+            if not code.strip() or SKIP.search(code) or first_fault(code) is None:
                 continue
             kind = "control" if CONTROL.search(code) else "data"
             candidates[kind].append(f"{path.name}\t{number}")
