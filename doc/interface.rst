@@ -570,8 +570,11 @@ Offset Name          Domain Access Fields
 0x000  ID            sort   RO     0x41485301
 0x004  BUILD         sort   RO     4:0 LINKS, 9:8 log2 BANKS, 19:16 log2 BUCKETS,
                                    27:24 log2 SLOTS
-0x008  STATUS        sort   RO     0 running, 1 time base valid, 2 barrier busy,
-                                   3 link domain in reset, 4 flushing
+0x008  STATUS        sort   RO     0 running, 1 time base valid, 2 barrier busy
+                                   (from the arrival of every link's marker until
+                                   the barrier completes), 3 link domain
+                                   unreachable (in reset, or the crossing held
+                                   after a reset of either domain), 4 flushing
 0x00C  LATENESS      sort   RW     9:0 L in ticks, reset and limit as in section 7.4
 0x010  QUOTA         sort   RW     6:0 quota, reset SLOTS/2, writes clamped to 1..SLOTS
 0x014  CLOSE_SEQ     sort   RO     29:0 C

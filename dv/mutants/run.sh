@@ -10,11 +10,17 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(realpath -m "$1"); shift
 table=$root/dv/mutants/mutants.tsv
 mkdir -p "$build"
-killed=0; survived=0; broken=0
+killed=0; survived=0; broken=0; waived=0
 
-while IFS=$'\t' read -r id kind file line old new test text; do
+# Fields are split on a non-blank separator, because tab is a blank to read
+# and an empty replacement field would vanish.
+while IFS= read -r row; do
+    IFS=$'\x1f' read -r id kind file line old new test text <<< "${row//$'\t'/$'\x1f'}"
     [[ "$id" == \#* || -z "$id" ]] && continue
     [ $# -gt 0 ] && [[ " $* " != *" $id "* ]] && continue
+    if [ "$test" = waived ]; then
+        echo "WAIVED $id $file:$line (reason in the table)"; waived=$((waived + 1)); continue
+    fi
     work=$build/$id
     rm -rf "$work"; mkdir -p "$work"
     cp -r "$root/rtl" "$root/dv" "$root/include" "$root/syn" "$root/tools" "$root/Makefile" "$work/"
@@ -42,5 +48,5 @@ PY
     fi
 done < "$table"
 
-echo "mutants: $killed killed, $survived survived, $broken not built or gone"
+echo "mutants: $killed killed, $survived survived, $waived waived, $broken not built or gone"
 [ $survived -eq 0 ] && [ $broken -eq 0 ]
