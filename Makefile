@@ -25,7 +25,8 @@ comma       := ,
 
 # Top-level tests, run in both simulators
 TESTS       := smoke uc1 uc1_bp latency long_bp run_ctrl uc2 faults \
-               reset_sort reset_link corners alias regs epoch_align two_ts_reset_bp
+               reset_sort reset_link corners alias regs epoch_align two_ts_reset_bp \
+               barrier_busy unlock_run skip_hold
 
 # Tests run again from a random start state of the design
 RANDOM_TESTS := smoke uc1 run_ctrl reset_sort reset_link
@@ -143,8 +144,11 @@ test-unit:
 # ----------------------------------------------------------------------------
 # Mutants: deliberate test bugs in copies of rtl/, table in dv/mutants
 # ----------------------------------------------------------------------------
+# Survivors still without a killing test; each one is listed in the README
+KNOWN_SURVIVORS :=
+
 mutants:
-	bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANTS)
+	KNOWN_SURVIVORS="$(KNOWN_SURVIVORS)" bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANTS)
 
 # One mutant's test in the simulator; run.sh calls it inside the copy
 mutant-test: $(BUILD)/sim/all.f

@@ -71,8 +71,8 @@ testbenches.
      - high
      - Past-biased unwrap with a 16-tick margin, L limited to
        min(750, 4 x BUCKETS - 36).
-     - corners (11-bit wrap), regs (LATENESS clamp); the 64 and 512-bucket
-       builds are not run yet
+     - corners (11-bit wrap), regs (LATENESS clamp), uc1 and corners at
+       64 and 512 buckets
    * - DR-07
      - A second RUN_START during a run jumps C and P past closed unread
        buckets, losing hits uncounted.
@@ -101,7 +101,7 @@ testbenches.
        formal build, so quota never acts.
      - medium
      - Reset value SLOTS/2, writes clamped to 1..SLOTS.
-     - regs, tb_store; the 16 and 64-slot builds are not run yet
+     - regs, tb_store, corners at 16 and 64 slots
    * - DR-11
      - TS_RESET at nominal load with 32-hit frames stalls early links for
        2.7 us and overflows the 64-entry FIFO.

@@ -572,7 +572,8 @@ Offset Name          Domain Access Fields
                                    27:24 log2 SLOTS
 0x008  STATUS        sort   RO     0 running, 1 time base valid, 2 barrier busy
                                    (from the arrival of every link's marker until
-                                   the barrier completes), 3 link domain
+                                   the action of section 6.4 is done, for DRAIN
+                                   until the last slice is read), 3 link domain
                                    unreachable (in reset, or the crossing held
                                    after a reset of either domain), 4 flushing
 0x00C  LATENESS      sort   RW     9:0 L in ticks, reset and limit as in section 7.4

@@ -881,6 +881,9 @@ task automatic run_test(input string name);
     "alias":      test_alias();
     "regs":       test_regs();
     "epoch_align": test_epoch_align();
+    "barrier_busy": test_barrier_busy();
+    "unlock_run": test_unlock_run();
+    "skip_hold": test_skip_hold();
     "two_ts_reset_bp": test_two_ts_reset_bp();
     default: begin
       check(1'b0, {"unknown test ", name});

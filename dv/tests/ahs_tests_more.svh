@@ -1,5 +1,5 @@
 // ============================================================================
-// ahs_tests_more.svh : directed tests of epochs and timestamp resets
+// ahs_tests_more.svh : directed tests of epochs, barriers, lock and skip
 // ============================================================================
 
 // ============================================================================
@@ -286,4 +286,320 @@ task automatic test_two_ts_reset_bp();
            first_q.exists(1) ? first_q[1] : -1, last_q.exists(1) ? last_q[1] : -1,
            first_q.exists(2) ? first_q[2] : -1, last_q.exists(2) ? last_q[2] : -1,
            first_q.exists(3) ? first_q[3] : -1, last_q.exists(3) ? last_q[3] : -1);
+endtask
+
+// ============================================================================
+// Barrier busy in STATUS while a barrier waits for the output
+// ============================================================================
+task automatic test_barrier_busy();
+  bit [31:0] v;
+  longint    k;
+  longint    stored[16];
+  longint    total;
+  longint    t0;
+  int        busy_reads;
+  int        reads;
+
+  bring_up(750);
+  cfg_backpressure = 1'b1;
+  traffic(5.0, 100);
+  #(longint'(3) * 1000000);
+
+  // Hits stored behind a stalled output
+  axis_stall = 1'b1;
+  observe_read_seq();
+  #(longint'(2) * 1000000);
+  quiesce();
+  observe_read_seq();
+  repeat (cfg_lateness + 100) @(posedge link_clk);
+  read_sort_stat(int'(AHS_STAT_STORED), stored);
+  total = 0;
+  for (int l = 0; l < LINKS; l++) total += stored[l];
+  check(total > 0, "barrier busy: no hit stored before the commands");
+  reg_expect(AHS_REG_STATUS, 32'h1, 32'h5, "STATUS while running with no command");
+
+  // TS_RESET: busy is sampled while the command is pending
+  run_command(AHS_CMD_TS_RESET, k);
+  reads = 0;
+  busy_reads = 0;
+  t0 = $time;
+  while (run_cmd_ready !== 1'b1 && $time - t0 < longint'(20) * 1000000) begin
+    reg_read(AHS_REG_STATUS, v);
+    reads++;
+    if (v[AHS_STATUS_BARRIER]) busy_reads++;
+  end
+  check(run_cmd_ready === 1'b1, "barrier busy: TS_RESET still pending after 20 us");
+  $display("[%0t] TS_RESET pending for %0d STATUS reads, barrier busy in %0d", $time, reads, busy_reads);
+  check(busy_reads > 0, "STATUS bit 2 never set while the TS_RESET barrier was pending");
+  observe_read_seq();
+  reg_expect(AHS_REG_STATUS, 32'h1, 32'h5, "STATUS after the TS_RESET completed");
+
+  // Hits of the new epoch, still stalled
+  traffic(5.0, 100);
+  #(longint'(2) * 1000000);
+  quiesce();
+  observe_read_seq();
+  repeat (cfg_lateness + 100) @(posedge link_clk);
+
+  // DRAIN cannot complete while the output is stalled
+  run_command(AHS_CMD_DRAIN, k);
+  for (int i = 0; i < 4; i++) begin
+    #(longint'(1) * 1000000);
+    observe_read_seq();
+    reg_read(AHS_REG_STATUS, v);
+    check(v[AHS_STATUS_BARRIER] == 1'b1,
+          $sformatf("STATUS 0x%08x %0d us after DRAIN under a stalled output, bit 2 clear", v, i + 1));
+    check(run_cmd_ready === 1'b0, "run_cmd_ready high while the DRAIN barrier waits for the output");
+    check(run_active === 1'b1, "run_active fell while the DRAIN barrier waits for the output");
+  end
+
+  // Release: the barrier completes and the run ends
+  axis_stall = 1'b0;
+  t0 = $time;
+  while (run_active === 1'b1 && $time - t0 < longint'(200) * 1000000) @(posedge link_clk);
+  check(run_active === 1'b0, "run_active still set 200 us after the output was released");
+  wait_cmd_done();
+  reg_read(AHS_REG_STATUS, v);
+  check(v[AHS_STATUS_BARRIER] == 1'b0 && v[AHS_STATUS_RUNNING] == 1'b0,
+        $sformatf("STATUS 0x%08x after the DRAIN completed, bits 0 and 2 must be clear", v));
+  wait_stream_quiet();
+  run_model();
+  check_stats();
+endtask
+
+// ============================================================================
+// Loss of lock after exactly UNLOCK_FRAMES bad frames
+// ============================================================================
+// One frame of n hits on a link, with a fault, sent on its own
+task automatic send_one_frame(input int link, input int n, input int fault, input byte tag);
+  longint r;
+  r = r_now();
+  for (int i = 0; i < n; i++) inject(link, int'(r) - 4, tag, 8'(i));
+  bfm_next_fault[link] = fault;
+  if (n == 0) bfm_empty_frames[link] = 1;
+  else bfm_flush[link] = 1'b1;
+  wait_links_idle();
+endtask
+
+task automatic link_stat(input int link, input int c, output longint value);
+  bit [31:0] v;
+  reg_read(12'(AHS_REG_STAT_BASE + 64 * link + 4 * c), v);
+  value = longint'(v);
+endtask
+
+task automatic expect_locked(input int link, input bit value, input string what);
+  bit [31:0] v;
+  // the lock state reaches the register a few link clocks after the frame
+  repeat (16) @(posedge link_clk);
+  reg_read(AHS_REG_LOCK_STATE, v);
+  check(v[link] == value, $sformatf("%s: LOCK_STATE bit %0d is %0d, expected %0d", what, link, v[link], value));
+endtask
+
+task automatic test_unlock_run();
+  int     lost_link;
+  int     kept_link;
+  longint loss0[2];
+  longint loss1[2];
+  longint sync0[2];
+  longint sync1[2];
+  longint crcf0[2];
+  longint crcf1[2];
+  longint stored0[2];
+  longint stored1[2];
+  int     links[2];
+
+  bring_up(750);
+  reg_expect(AHS_REG_LOCK_CFG, 32'h432, '1, "LOCK_CFG default");
+  lost_link = 1;
+  kept_link = 2 % LINKS;
+  links[0]  = lost_link;
+  links[1]  = kept_link;
+  for (int i = 0; i < 2; i++) begin
+    link_stat(links[i], int'(AHS_STAT_LOCK_LOSS), loss0[i]);
+    link_stat(links[i], int'(AHS_STAT_SYNC), sync0[i]);
+    link_stat(links[i], int'(AHS_STAT_CRC_FRAME), crcf0[i]);
+    link_stat(links[i], int'(AHS_STAT_STORED), stored0[i]);
+  end
+
+  // Good frame in LOCKED, then exactly UNLOCK_FRAMES CRC-bad frames
+  send_one_frame(lost_link, 2, FAULT_NONE, 8'h10);
+  expect_locked(lost_link, 1'b1, "after a good frame");
+  for (int i = 0; i < 3; i++) begin
+    send_one_frame(lost_link, 1, FAULT_CRC, 8'(8'h20 + i));
+    expect_locked(lost_link, i < 2, $sformatf("after %0d CRC-bad frames", i + 1));
+  end
+  link_stat(lost_link, int'(AHS_STAT_LOCK_LOSS), loss1[0]);
+  check(loss1[0] == loss0[0] + 1, $sformatf("LOCK_LOSS grew by %0d after 3 bad frames, expected 1",
+                                            loss1[0] - loss0[0]));
+
+  // Relock: LOCK_FRAMES sync frames, then hits flow again
+  for (int i = 0; i < 3; i++) begin
+    send_one_frame(lost_link, 1, FAULT_NONE, 8'(8'h30 + i));
+    expect_locked(lost_link, i >= 1, $sformatf("after %0d good frames in relock", i + 1));
+  end
+  link_stat(lost_link, int'(AHS_STAT_SYNC), sync1[0]);
+  check(sync1[0] == sync0[0] + 2, $sformatf("SYNC grew by %0d during relock, expected 2", sync1[0] - sync0[0]));
+
+  // Good frame, two bad frames, good frame: lock kept
+  send_one_frame(kept_link, 2, FAULT_NONE, 8'h40);
+  for (int i = 0; i < 2; i++) begin
+    send_one_frame(kept_link, 1, FAULT_CRC, 8'(8'h50 + i));
+    expect_locked(kept_link, 1'b1, $sformatf("after %0d CRC-bad frames", i + 1));
+  end
+  send_one_frame(kept_link, 1, FAULT_NONE, 8'h60);
+  expect_locked(kept_link, 1'b1, "after 2 bad frames and a good one");
+  send_one_frame(kept_link, 1, FAULT_CRC, 8'h61);
+  send_one_frame(kept_link, 1, FAULT_CRC, 8'h62);
+  send_one_frame(kept_link, 1, FAULT_NONE, 8'h63);
+  expect_locked(kept_link, 1'b1, "after a second pair of bad frames and a good one");
+  link_stat(kept_link, int'(AHS_STAT_LOCK_LOSS), loss1[1]);
+  link_stat(kept_link, int'(AHS_STAT_SYNC), sync1[1]);
+  check(loss1[1] == loss0[1], $sformatf("LOCK_LOSS grew by %0d with two bad frames at a time", loss1[1] - loss0[1]));
+  check(sync1[1] == sync0[1], $sformatf("SYNC grew by %0d with two bad frames at a time", sync1[1] - sync0[1]));
+
+  // Stored hits: good frames in LOCKED only
+  repeat (cfg_lateness + 100) @(posedge link_clk);
+  for (int i = 0; i < 2; i++) begin
+    link_stat(links[i], int'(AHS_STAT_CRC_FRAME), crcf1[i]);
+    link_stat(links[i], int'(AHS_STAT_STORED), stored1[i]);
+  end
+  check(crcf1[0] - crcf0[0] == 3 && crcf1[1] - crcf0[1] == 4,
+        $sformatf("CRC_FRAME grew by %0d and %0d, expected 3 and 4", crcf1[0] - crcf0[0], crcf1[1] - crcf0[1]));
+  check(stored1[0] - stored0[0] == 3, $sformatf("link %0d stored %0d hits, expected 3", lost_link,
+                                                stored1[0] - stored0[0]));
+  check(stored1[1] - stored0[1] == 4, $sformatf("link %0d stored %0d hits, expected 4", kept_link,
+                                                stored1[1] - stored0[1]));
+  drain_run();
+  run_model();
+  check_stats();
+endtask
+
+// ============================================================================
+// No skip after a full ring while a bank holds a hit at or beyond C
+// ============================================================================
+task automatic test_skip_hold();
+  bit [31:0]  v;
+  longint     t0;
+  int         base;
+  int         c_seq;
+  int         p_seq;
+  int         fill;
+  int         hold_links;
+  int         marks[$];
+  int         want_b;
+  bit [31:0]  want_word;
+  int         found;
+  int         stored_marks;
+  slice_rec_t sl;
+  slice_rec_t prev;
+  bit         seen_c;
+  hit_rec_t   h;
+
+  bring_up(750);
+  cfg_backpressure = 1'b1;
+  traffic(2.0, 50);
+  #(longint'(9) * 1000000);
+  observe_read_seq();
+  check(slice_log.size() > 0, "skip hold: no slice before the stall");
+  base = (slice_log.size() > 0) ? slice_log[$].q - slice_log[$].b : 0;
+
+  // Stall until the ring is full, then let closes fall 2 us overdue
+  axis_stall = 1'b1;
+  fill = 0;
+  t0 = $time;
+  while (fill < BUCKETS && $time - t0 < longint'(30) * 1000000) begin
+    observe_read_seq();
+    reg_read(AHS_REG_RING_FILL, v);
+    fill = int'(v[9:0]);
+    #(longint'(200) * 1000);
+  end
+  check(fill == BUCKETS, $sformatf("skip hold: ring fill %0d, expected %0d", fill, BUCKETS));
+  for (int i = 0; i < 4; i++) begin
+    observe_read_seq();
+    #(longint'(500) * 1000);
+  end
+  reg_read(AHS_REG_CLOSE_SEQ, v);
+  c_seq = int'(v[29:0]);
+  reg_read(AHS_REG_READ_SEQ, v);
+  p_seq = int'(v[29:0]);
+  check(c_seq - p_seq == BUCKETS, $sformatf("skip hold: C %0d P %0d while full", c_seq, p_seq));
+  check(c_seq - base < close_target(epoch_now(), link_edge_at($time)),
+        $sformatf("skip hold: bucket %0d closes are not overdue", c_seq - base));
+
+  // Release, and once the window has opened send hits at and after C
+  axis_stall = 1'b0;
+  t0 = $time;
+  do begin
+    observe_read_seq();
+    p_seq = read_seq_obs[$].value;
+  end while (p_seq < c_seq - BUCKETS + 16 && $time - t0 < longint'(20) * 1000000);
+  check(p_seq >= c_seq - BUCKETS + 16 && p_seq < c_seq - 8,
+        $sformatf("skip hold: P %0d when the hits were sent, C %0d", p_seq, c_seq));
+  hold_links = (LINKS < BANKS) ? LINKS : BANKS;
+  for (int l = 0; l < hold_links; l++) begin
+    for (int i = 0; i < 2; i++) begin
+      inject(l, 4 * (c_seq - base + l + 2 * i) + 1 + i, 8'(8'hC0 + l), 8'(8'hA0 + i), 7);
+      marks.push_back(hit_log.size() - 1);
+    end
+    bfm_flush[l] = 1'b1;
+  end
+  for (int l = 0; l < hold_links; l++) begin
+    t0 = $time;
+    while ((bfm_flush[l] || bfm_busy_now[l]) && $time - t0 < longint'(5) * 1000000) @(posedge link_clk);
+  end
+  observe_read_seq();
+  $display("[%0t] skip hold: C %0d, P %0d when %0d hits at and after C were sent, P %0d now", $time, c_seq,
+           p_seq, marks.size(), read_seq_obs[$].value);
+
+  // Recovery under traffic
+  for (int i = 0; i < 20; i++) begin
+    observe_read_seq();
+    #(longint'(500) * 1000);
+  end
+  quiesce();
+  drain_run();
+  run_model();
+  check_stats();
+
+  // Each marked hit once, in its own bucket
+  stored_marks = 0;
+  foreach (marks[m]) begin
+    h = hit_log[marks[m]];
+    want_b = h.t_true >>> 2;
+    want_word = {4'(h.link), h.column, h.row, h.tot, 2'(h.t_true), 5'd0};
+    found = 0;
+    foreach (slice_log[i]) begin
+      for (int w = 0; w < slice_log[i].count; w++) begin
+        if (out_words[slice_log[i].first_word + w] == want_word) begin
+          found++;
+          check(slice_log[i].b == want_b, $sformatf("skip hold: hit of bucket %0d left in bucket %0d", want_b,
+                                                    slice_log[i].b));
+        end
+      end
+    end
+    check(found == 1, $sformatf("skip hold: hit 0x%08x of bucket %0d left %0d times", want_word, want_b, found));
+    if (found > 0) stored_marks++;
+  end
+  check(stored_marks == marks.size(), $sformatf("skip hold: %0d of %0d hits at or after C stored", stored_marks,
+                                                marks.size()));
+
+  // Sequence order, and no skip over bucket C
+  seen_c = 1'b0;
+  foreach (slice_log[i]) begin
+    sl = slice_log[i];
+    if (i > 0) begin
+      check(30'(sl.q - prev.q) != 0 && 30'(sl.q - prev.q) < 30'h2000_0000,
+            $sformatf("skip hold: slice Q %0d after Q %0d", sl.q, prev.q));
+      if (sl.epoch_hdr == prev.epoch_hdr)
+        check(sl.b == prev.b + 1 + sl.skipped, $sformatf("skip hold: slice B %0d skipped %0d after B %0d", sl.b,
+                                                         sl.skipped, prev.b));
+    end
+    if (sl.skipped > 0) $display("skip hold: slice Q %0d B %0d after a skip of %0d", sl.q, sl.b, sl.skipped);
+    if (sl.q == c_seq) begin
+      seen_c = 1'b1;
+      check(sl.skipped == 0, $sformatf("skip hold: bucket C %0d reached by a skip of %0d", c_seq, sl.skipped));
+    end
+    prev = sl;
+  end
+  check(seen_c, $sformatf("skip hold: no slice for bucket C %0d", c_seq));
 endtask
