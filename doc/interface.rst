@@ -385,7 +385,8 @@ that bucket or counted as late, and which of the two is free.
 ------------
 
 The LATENESS register L, in ticks, is limited to the smaller of 750
-(6 us) and 4 x BUCKETS - 36. Writes above the limit store the limit. With
+(6 us) and 4 x BUCKETS - 36, and resets to that limit. Writes above the
+limit store the limit. With
 256 or more buckets the limit is 750, and with 64 buckets it is 220.
 
 8 Closing and Reading
@@ -413,9 +414,10 @@ slice, empty or not, except an empty stretch skipped after a full ring
 (section 8.3). P advances when the bucket's hits have been read from every
 bank. Slices leave in strictly increasing sequence order.
 
-With no output backpressure and nominal load, the last data beat of a
-slice is accepted within 96 sort clocks of the link clock edge at which R
-reaches 4 x (B + 1) + L for that bucket.
+With no output backpressure and the nominal load of 12 links at 25 Mhit/s,
+the last data beat of a slice that holds hits is accepted within 96 sort
+clocks of the link clock edge at which R reaches 4 x (B + 1) + L for that
+bucket.
 
 8.3 Full ring and skip
 ----------------------
