@@ -26,7 +26,7 @@ comma       := ,
 # Top-level tests, run in both simulators
 TESTS       := smoke uc1 uc1_bp latency long_bp run_ctrl uc2 faults \
                reset_sort reset_link corners alias regs epoch_align two_ts_reset_bp \
-               barrier_busy unlock_run skip_hold
+               barrier_busy unlock_run skip_hold latency_aligned
 
 # Tests run again from a random start state of the design
 RANDOM_TESTS := smoke uc1 run_ctrl reset_sort reset_link

@@ -884,6 +884,7 @@ task automatic run_test(input string name);
     "barrier_busy": test_barrier_busy();
     "unlock_run": test_unlock_run();
     "skip_hold": test_skip_hold();
+    "latency_aligned": test_latency_aligned();
     "two_ts_reset_bp": test_two_ts_reset_bp();
     default: begin
       check(1'b0, {"unknown test ", name});

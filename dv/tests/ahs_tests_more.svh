@@ -1,5 +1,5 @@
 // ============================================================================
-// ahs_tests_more.svh : directed tests of epochs, barriers, lock and skip
+// ahs_tests_more.svh : directed tests of epochs, barriers, lock, skip and latency
 // ============================================================================
 
 // ============================================================================
@@ -602,4 +602,145 @@ task automatic test_skip_hold();
     prev = sl;
   end
   check(seen_c, $sformatf("skip hold: no slice for bucket C %0d", c_seq));
+endtask
+
+// ============================================================================
+// Latency with one bank's links sending aligned full frames
+// ============================================================================
+// Ready hits of every link BFM, sampled between its falling-edge updates
+int ready_now[16];
+
+for (genvar l = 0; l < LINKS; l++) begin : g_ready
+  always @(posedge link_clk) ready_now[l] = g_link[l].u_bfm.ready_hit.size();
+end
+
+// Holds the links of one bank until each is idle with a full frame ready,
+// then releases them together, so their 16-hit frames end in the same link
+// clock. Returns the edge of that last byte, or -1 if the frames differ.
+task automatic aligned_burst(input int bank, output longint last_edge);
+  int         waited;
+  bit         ready;
+  int         first_frame;
+  int         seen;
+  frame_rec_t fr;
+
+  for (int l = bank; l < LINKS; l += BANKS) bfm_hold[l] = 1'b1;
+  waited = 0;
+  do begin
+    @(posedge link_clk);
+    ready = 1'b1;
+    for (int l = bank; l < LINKS; l += BANKS) begin
+      if (bfm_busy_now[l] || ready_now[l] < 16) ready = 1'b0;
+    end
+    waited++;
+  end while (!ready && waited < 2000);
+  first_frame = frame_log.size();
+  for (int l = bank; l < LINKS; l += BANKS) bfm_hold[l] = 1'b0;
+  check(ready, $sformatf("aligned burst: bank %0d links not ready after %0d link clocks", bank, waited));
+
+  // Every link of the bank starts a full frame at the next edge
+  repeat (3) @(posedge link_clk);
+  last_edge = -1;
+  seen = 0;
+  for (int i = first_frame; i < frame_log.size(); i++) begin
+    fr = frame_log[i];
+    if (fr.link % BANKS != bank) continue;
+    if (seen == 0) last_edge = fr.last_edge;
+    if (fr.nhits != 16 || fr.kind != FK_GOOD || fr.last_edge != last_edge) last_edge = -1;
+    seen++;
+  end
+  if (seen != (LINKS - bank + BANKS - 1) / BANKS) last_edge = -1;
+  check(last_edge >= 0, $sformatf("aligned burst: bank %0d frames not aligned (%0d frames)", bank, seen));
+endtask
+
+task automatic test_latency_aligned(input int measure_us = 80);
+  longint     t0, t1, s0, s1, o0, o1;
+  longint     burst_edge[$];
+  int         burst_bank[$];
+  longint     e;
+  bit         stop;
+  int         bank;
+  longint     close_edge;
+  longint     d;
+  int         worst_after;
+  int         count_after;
+  int         over_after;
+  int         per_bank[16];
+  bit         after;
+  slice_rec_t sl;
+
+  bring_up(750);
+  traffic(25.0, 250);
+
+  // Warm-up
+  #(longint'(10) * 1000000);
+  bfm_util_on = 1'b1;
+  t0 = $time;
+  s0 = sent_total();
+  o0 = axis_hits;
+
+  // Bursts bank by bank, spaced so the links keep up
+  stop = 1'b0;
+  bank = 0;
+  fork
+    begin
+      #(longint'(measure_us) * 1000000);
+      stop = 1'b1;
+    end
+    while (!stop) begin
+      aligned_burst(bank, e);
+      if (e >= 0) begin
+        burst_edge.push_back(e);
+        burst_bank.push_back(bank);
+      end
+      bank = (bank + 1) % BANKS;
+      repeat (300 + $urandom_range(200)) @(posedge link_clk);
+    end
+  join
+  t1 = $time;
+  s1 = sent_total();
+  o1 = axis_hits;
+  bfm_util_on = 1'b0;
+  quiesce();
+  drain_run();
+  report_rates(t0, t1, s0, s1, o0, o1);
+  run_model();
+  check_stats();
+
+  // Every slice, as the latency test
+  latency(t0, t1);
+  $display("[%0t] latency: %0d slices, worst %0d sort clocks, %0d above 96", $time, latency_count,
+           worst_latency, latency_over);
+
+  // Slices closing within 40 link clocks of an aligned burst's last byte
+  worst_after = -1000000;
+  count_after = 0;
+  over_after  = 0;
+  foreach (slice_log[i]) begin
+    sl = slice_log[i];
+    if (sl.count == 0 || sl.epoch_true < 0) continue;
+    if (!epoch_known[sl.epoch_true]) continue;
+    close_edge = epoch_start[sl.epoch_true] + 4 * (sl.b + 1) + cfg_lateness;
+    if (link_edge_time(close_edge) < t0 || link_edge_time(close_edge) > t1) continue;
+    if (sl.t_last_data < link_edge_time(close_edge)) continue;
+    after = 1'b0;
+    foreach (burst_edge[j]) if (close_edge >= burst_edge[j] && close_edge <= burst_edge[j] + 40) after = 1'b1;
+    if (!after) continue;
+    d = (sl.t_last_data - link_edge_time(close_edge) + SORT_PERIOD - 1) / SORT_PERIOD;
+    count_after++;
+    if (d > worst_after) worst_after = int'(d);
+    if (d > 96) over_after++;
+  end
+  for (int b = 0; b < 16; b++) per_bank[b] = 0;
+  foreach (burst_bank[j]) per_bank[burst_bank[j]]++;
+  $display("[%0t] aligned bursts: %0d, %0d slices after them, worst %0d sort clocks, %0d above 96",
+           $time, burst_edge.size(), count_after, worst_after, over_after);
+
+  for (int b = 0; b < BANKS; b++)
+    check(per_bank[b] >= 3, $sformatf("bank %0d had %0d aligned bursts, need 3", b, per_bank[b]));
+  check(count_after > 0, "no slice closed after an aligned burst");
+  check(latency_count >= 2000, $sformatf("latency measured over %0d slices, need 2000", latency_count));
+  check(latency_over == 0, $sformatf("worst latency %0d sort clocks above 96", worst_latency));
+  check(over_after == 0, $sformatf("worst latency after aligned bursts %0d sort clocks above 96", worst_after));
+  check(out_words.size() > 0, "no hit left the block");
 endtask
