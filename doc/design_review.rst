@@ -64,7 +64,7 @@ testbenches.
      - high
      - While a read is pending, reads and writes alternate and the router
        stream stalls.
-     - tb_store (read during a write burst), latency
+     - tb_store (read during a write burst), latency, latency_aligned
    * - DR-06
      - A symmetric unwrap places hits more than 1,024 ticks late into future
        buckets, and the lateness limit exceeded the ring at 64 buckets.
