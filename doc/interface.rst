@@ -607,7 +607,9 @@ Offset Name          Domain Access Fields
 0x800  STAT[l][c]    both   RO     at 0x800 + 64l + 4c: counter c of link l
 ====== ============= ====== ====== ===================================================
 
-LINK_ENABLE, LOCK_CFG and EPOCH_EXPECT take effect in the receivers only
+EPOCH_EXPECT reads back the receivers' current expected bits, which every
+TS_RESET toggles, and a write while idle loads the links whose byte lane is
+enabled. LINK_ENABLE, LOCK_CFG and EPOCH_EXPECT take effect in the receivers only
 while the run is idle and no command is pending. A write during a run is
 stored and applies when the run ends, except EPOCH_EXPECT, whose writes
 during a run are ignored. The sort-domain registers take effect at once.
@@ -692,6 +694,10 @@ The outcomes of simultaneous requests on one resource are these:
 * A write to a bucket and the read of that bucket in the same cycle: the
   write is part of the read.
 * A statistics clear and events of the same counter: section 11.3.
+* An EPOCH_EXPECT load and a TS_RESET toggle in the same link clock: the
+  load wins.
+* RUN_STATUS.ILLEGAL set by a command and cleared by a write in the same
+  cycle: it stays set.
 * A command and a comma on the link: section 6.2.
 * A reset of either domain and a pending command or bridge access: the
   command is cancelled and the access ends with PSLVERR.
