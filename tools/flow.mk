@@ -28,6 +28,50 @@ elab_run = $(SYNTHESIS) lint --top $(1) --rules chip --no-latches \
            --ours $(MACRO_PORTS) --empty-blackboxes -f $(2) > $(3) 2>&1
 
 # ----------------------------------------------------------------------------
-# Synthesis of the full default build at ASAP7
+# Synthesis at ASAP7: $(call synth_run,OUT,LOG,PARAMETERS)
 # ----------------------------------------------------------------------------
-synth_run = $(SYNTHESIS) tools/synth.tcl $(1) > $(2) 2>&1
+synth_run = NUM_CORES=$(FLOW_CORES) $(SYNTHESIS) tools/synth.tcl $(1) $(3) > $(2) 2>&1
+
+# ----------------------------------------------------------------------------
+# Layout under the OpenROAD flow scripts: $(call pnr_run,WORK,NETLIST,LOG)
+# ----------------------------------------------------------------------------
+LAYOUT      ?= laypnr
+EQUIVALENCE ?= eqcheck
+
+pnr_run = mkdir -p $(1) && cd $(1) && env -u MAKEFLAGS -u MAKEOVERRIDES -u MAKELEVEL \
+          make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+          AHS_ROOT=$(CURDIR) AHS_NETLIST=$(abspath $(2)) NUM_CORES=$(FLOW_CORES) \
+          OPENROAD_EXE=$$(command -v $(LAYOUT)) > $(abspath $(3)) 2>&1
+
+# ----------------------------------------------------------------------------
+# Equivalence of a netlist with the RTL: $(call eqcheck_run,DIR,REFERENCE,NETLIST,HINTS,LOG)
+# ----------------------------------------------------------------------------
+# The checker refuses inputs in its own folder and paths through links, so
+# the inputs are copied one folder below DIR.
+eqcheck_run = rm -rf $(1) && mkdir -p $(1)/in && \
+              cp $(2) $(2).boxes $(3) $(1)/in/ && cp -r $(4) $(1)/in/hints && \
+              sed -e 's|@REFERENCE@|in/$(notdir $(2))|g' -e 's|@NETLIST@|in/$(notdir $(3))|g' \
+                  -e 's|@LIB_DIR@|$(FLOW_HOME)/platforms/asap7/lib/NLDM|g' \
+                  tools/eqcheck.yaml > $(1)/job.yaml && \
+              cd $(1) && $(EQUIVALENCE) --config job.yaml > $(abspath $(5)) 2>&1
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation with the ASAP7 cell models, timing checks off
+# ----------------------------------------------------------------------------
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+
+gate_run = $(SIMULATOR) sim --timescale 1ps/1ps -nospecify -f $(1) --top $(2) --seed $(3) $(4) > $(5) 2>&1
+
+# ----------------------------------------------------------------------------
+# Worst setup slack by unit from the endpoint reports of synth.tcl
+# ----------------------------------------------------------------------------
+# Link and bank instances are folded into one row each.
+unit_slack = awk '/^Endpoint / { \
+      point = $$2; sub(/,$$/, "", point); slack = $$4; sub(/,$$/, "", slack); \
+      count = split(point, part, "."); unit = ""; \
+      for (i = 1; i <= count; i++) { unit = unit (unit == "" ? "" : ".") part[i]; if (part[i] ~ /^u_/) break } \
+      if (i > count) unit = "top"; \
+      gsub(/\[[0-9]+\]/, "[*]", unit); \
+      if (!(unit in worst) || slack + 0 < worst[unit]) worst[unit] = slack + 0; seen++ } \
+    END { if (!seen) { print "no endpoints in " FILENAME; exit 1 } \
+          for (unit in worst) printf "%-28s %10.1f\n", unit, worst[unit] }' $(1) | sort -k2 -g

@@ -1,9 +1,12 @@
 # ============================================================================
-# synth.tcl : default build synthesized for ASAP7
+# synth.tcl : sorter synthesized for ASAP7
 # ============================================================================
-# Argument: output folder. Writes the netlist, the reports and summary.txt.
+# Arguments: output folder, then top-level parameters as NAME=VALUE. Without
+# parameters the default build is synthesized.
 set out      [lindex $argv 0]
+set params   [lrange $argv 1 end]
 set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set threads  [expr {[info exists ::env(NUM_CORES)] ? $::env(NUM_CORES) : 4}]
 
 # ----------------------------------------------------------------------------
 # Libraries: the cells first, because the first library sets the time unit
@@ -29,13 +32,22 @@ foreach line [split [read $list] "\n"] {
     lappend sources $line
 }
 close $list
+
+set param_options {}
+foreach param $params {
+    lappend param_options -parameter $param
+}
+
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_design_rules -same_polarity
-set_thread_count 8
+set_thread_count $threads
 
-read_rtl -top ahs_top -include rtl/include {*}$sources
+read_rtl -top ahs_top -include rtl/include {*}$param_options {*}$sources
 read_sdc syn/ahs_top.sdc
-synthesize
+
+# RTL reference for the equivalence check
+write_reference -findings $out/reference.found $out/reference.v
+synthesize -stages $out/stages
 
 # ----------------------------------------------------------------------------
 # Reports
@@ -45,7 +57,10 @@ report_cell_usage > $out/cells.rpt
 report_checks -path_delay max -group_path_count 3 > $out/setup.rpt
 report_checks -path_delay min -group_path_count 1 > $out/hold.rpt
 
+# Every endpoint of each clock with its slack, for the table by unit
 foreach clock {sort_clk link_clk} {
     report_checks -path_delay max -to [get_clocks $clock] > $out/setup_$clock.rpt
+    report_checks -path_delay max -to [get_clocks $clock] -format end \
+        -group_path_count 1000000 > $out/endpoints_$clock.rpt
 }
 report_worst_slack -max > $out/wns.rpt
