@@ -10,7 +10,9 @@ and who were given only the requirements and the plan. They worked concrete
 cases through it (operations meeting on one state, full queues, errors and
 resets in mid-operation) and recomputed its budgets. A second review of the
 plan later added the cases R-14 to R-19. Each finding below was fixed in the
-plan before the RTL was written, or is marked otherwise.
+plan before the RTL was written, or is marked otherwise. R-20 and R-21 were
+found in the RTL, R-21 by the crossing proof, and changed the architecture
+after it was written. R-22 to R-25 come from a review of that change.
 
 2 Findings
 ==========
@@ -167,3 +169,73 @@ testbenches.
      - Crossing state is never cleared asynchronously. It is isolated and
        cleared synchronously by the handshake of DR-08.
      - tb_cdc, reset_sort, reset_link
+   * - R-20
+     - A link-domain reset starts the flush while a hit is still in a filter
+       register or extender queue. The hit reaches its router after the last
+       probe, stays in the ring and is output later against the wrong time.
+     - high
+     - The sort side empties the filter and extender stages of every link
+       when it sees the link-domain reset, with no drop event, before the
+       sequencer can start the flush. Those hits are lost like the FIFO
+       entries, and the specification bounds the loss in clocks.
+     - reset_link_held (two banks' routers held, so their filters and
+       extender queues are full at the reset), reset_link, with the
+       assertions a_reset_silent, a_reset_empties, a_no_hit_below_close and
+       a_read_matches_written. No test has shown the fault itself, because
+       the TS_RESET flush that follows the reset in these tests reads the
+       late hits out in their own buckets.
+   * - R-21
+     - A link reset pulse and a sort reset pulse 10 ns apart arrive while the
+       handshake of an earlier reset still runs. Both are seen in one sort
+       clock, the leader is loaded with HOLD, and late echoes of the earlier
+       round (HOLD, CLEAR, RELEASE) walk it through the new round. The sort
+       half is released before the link half has been cleared again, and the
+       reader replays a stale entry.
+     - high
+     - After a load of HOLD that changed its phase, the leader leaves HOLD
+       only 24 sort clocks later, longer than an echo can lag the phase, so
+       every echo it then acts on belongs to the new round.
+     - crossing proof (formal, tasks single and overlap), tb_cdc,
+       reset_link, reset_sort
+   * - R-22
+     - Software issues TS_RESET and RUN_START as soon as ``run_cmd_ready``
+       rises after a link-domain reset. If the barrier were taken during the
+       flush, RUN_START would set C = P past closed buckets that were not
+       yet read, and their hits would come out a lap later in other buckets.
+     - high
+     - None needed in the RTL. The sequencer takes a barrier only while idle
+       or running, and the flush after a link-domain reset goes idle only
+       when the ring has been read out, so the command stays pending. The
+       specification states the rule (12.1).
+     - reset_link (TS_RESET offered in the first cycle after the reset),
+       reset_link_held, a_read_matches_written
+   * - R-23
+     - A bank reads while its router holds a hit at its input. The link
+       reset empties the filter and extender, the flush probe is merged
+       ahead of the waiting hit, and the hit lands behind the last probe.
+     - high
+     - None needed in the RTL. A hit waiting at a router input has not been
+       taken from the extender queue, which stops offering it and is emptied
+       in the same cycle as the rest of the path. Only hits taken before that
+       cycle are in the ordered stream, ahead of every later probe. The
+       specification says so (12.5).
+     - reset_link_held, a_reset_silent
+   * - R-24
+     - A skip check or timestamp-reset flush has its probe out when the
+       link-domain reset is seen, and the answers of the old probe end the
+       new flush early.
+     - medium
+     - None needed. Every sequencer state that sends a probe waits for all
+       its answers before it moves on, and the link-reset flush starts only
+       from the run state, so one probe is outstanding at a time.
+     - reset_link, skip_hold, two_ts_reset_bp
+   * - R-25
+     - A TS_RESET is pending, eleven links hold their markers and the
+       twelfth marker is still in its FIFO when the link-domain reset comes.
+       Stale markers would complete the next barrier with the old offset.
+     - medium
+     - None needed in the RTL. The reset empties every FIFO, filter and
+       extender, markers included, and the sequencer records a barrier only
+       once every link holds its marker. The specification states it (12.1).
+     - reset_link, a_reset_silent (no marker offered while the link domain
+       is in reset)

@@ -75,7 +75,12 @@ m_axis_tuser         out    2            sort   Beat type (section 9)
 The link domain runs on ``link_clk``, and one link clock period is one
 timestamp tick of 8 ns. The sort domain runs on ``sort_clk`` and also clocks
 the APB4 slave and the AXI4-Stream master. The two clocks are asynchronous.
-Both clocks must run while either reset is asserted.
+Both clocks must run from the fall of either reset pin until STATUS bit 3
+clears. The figures of this document assume the nominal clocks. The
+``sort_clk`` frequency must not exceed 5 times the ``link_clk`` frequency,
+because the crossing handshake waits a fixed number of sort clocks for the
+link side. A pause or slowdown of ``sort_clk`` outside reset is allowed,
+and section 12.3 gives its effect.
 
 Each reset is asserted asynchronously and can be as short as 1 ns. Inside
 the block it is released through a synchronizer on its own clock, so the
@@ -96,8 +101,11 @@ Event                                           Bound
 Either reset pin falls, ``run_cmd_ready`` low   within 3 link clocks
 Either reset pin falls, link-domain register    within 3 sort clocks
 access answers PSLVERR
-Later reset pin rises, ``run_cmd_ready`` may    16 link clocks after it
-rise and link-domain registers answer OKAY
+Later reset pin rises, ``run_cmd_ready`` may    8 to 14 link clocks after it,
+rise                                            8 to 20 after resets seen
+                                                together (section 12.5)
+Later reset pin rises, link-domain registers    within 16 link clocks, within
+answer OKAY                                     20 after resets seen together
 =============================================== ==============================
 
 3 Link Byte Stream
@@ -219,6 +227,14 @@ whose epoch bit differs from the expected one are forwarded, marked as old,
 and dropped as late in the sort domain (section 7.3), because their
 timestamps belong to an epoch that has already been closed.
 
+The bit tells only neighbouring epochs apart. A frame whose hits were
+recorded two epochs before the present one carries the expected bit, and
+its hits are unwrapped against the reference time of the present epoch as
+if they were recorded in it (section 7.1). The bucket such a hit lands in,
+or its late or early drop, then depends on R when the hit is checked. To
+avoid this, TS_RESET commands must be spaced by more than the largest
+lateness of the hits still in flight.
+
 4 Hit Acceptance and Drops
 ==========================
 
@@ -337,10 +353,13 @@ DRAIN       Flush, read out every closed bucket, then go idle and
 
 Hits of frames after a RUN_START or TS_RESET marker are placed against the
 new time base. Up to five epochs can have closed buckets that are not yet
-read out. A TS_RESET barrier that would start a sixth waits until the oldest
-of them has been read, and ``run_cmd_ready`` stays low until then. An epoch
-that closed no bucket before the next TS_RESET takes no place. After a TS_RESET the old epoch's buckets are still being
-read out while the new epoch's hits are being written.
+read out. The epoch that a TS_RESET barrier flushes counts among them, so
+when five epochs, that one included, still hold unread buckets, the barrier
+would start a sixth. It then waits until the oldest of them has been read,
+and ``run_cmd_ready`` stays low until then. An epoch that closed no bucket
+before the next TS_RESET takes no place. After a TS_RESET the old epoch's
+buckets are still being read out while the new epoch's hits are being
+written.
 
 7 Time Extension and Classification
 ===================================
@@ -656,10 +675,17 @@ number of those events.
 
 A link-domain reset ends the run. The receivers return to HUNT, F and O
 restart at 0, and the link-domain counters and registers return to their
-reset values. Entries still in the crossing FIFOs are lost and are not
-counted. The sort domain flushes the ring, reads out every stored hit and
-goes idle. Because F restarts, the sensors must be realigned with a
-TS_RESET before the next RUN_START.
+reset values. Every hit between the receivers and the bank routers is
+lost and is not counted. These are the entries in the crossing FIFOs and
+the hits in the sort-domain mask, range and extension stages, which are
+emptied when the sort domain learns of the reset. Run markers on that path
+are dropped with the hits, and a barrier whose markers had not all arrived
+is abandoned. The sort domain then flushes the ring, reads out every stored
+hit and goes idle. A command accepted after the reset waits for the flush.
+Its barrier is acted on only once the flush has read out every stored hit,
+and ``run_cmd_ready`` stays low until then, also under output backpressure.
+Section 12.5 bounds which hits are lost. Because F restarts, the sensors
+must be realigned with a TS_RESET before the next RUN_START.
 
 12.2 Sort-domain reset alone
 ----------------------------
@@ -670,9 +696,9 @@ Run-input frames that begin while the sort domain is in reset, or before
 the receiver has written the RUN_START marker that follows the reset, are
 dropped as fifo overflow. Once both domains are out of reset and the run is
 active, every receiver writes a RUN_START marker with the current O, and
-the sort domain starts with epoch 0, base 0 and C = P = CT. Where CT lies
-less than one lateness below base, C = P = base instead, so no slice is
-emitted with a negative bucket number.
+the sort domain starts with epoch 0, base 0 and C = P = CT. While R < L,
+C = P = base instead, so no slice is emitted with a negative bucket number. Section 12.5 gives these bounds in
+clocks.
 
 12.3 Time base
 --------------
@@ -680,8 +706,9 @@ emitted with a negative bucket number.
 The sort domain accepts a new value of F only when it equals the previous
 value or its successor. Any other change marks the time base invalid
 until the next RUN_START barrier. While it is invalid nothing closes and
-every hit is late. After a reset of either domain the first value seen is
-taken as valid.
+every hit is late. A pause or slowdown of ``sort_clk`` in which F advances
+by more than one between two sort clocks has this effect. After a reset of
+either domain the first value seen is taken as valid.
 
 12.4 Outcomes where requests meet
 ---------------------------------
@@ -700,4 +727,71 @@ The outcomes of simultaneous requests on one resource are these:
   cycle: it stays set.
 * A command and a comma on the link: section 6.2.
 * A reset of either domain and a pending command or bridge access: the
-  command is cancelled and the access ends with PSLVERR.
+  command is cancelled and the access ends with PSLVERR. What the link
+  domain did at acceptance (O and the expected epoch bit of a TS_RESET)
+  stands. A TS_RESET whose barrier the sort domain had already taken when
+  it saw the reset still starts its epoch. One whose barrier was not yet
+  complete starts none.
+
+12.5 Outcome bounds near a reset
+--------------------------------
+
+Every hit near a reset has one of three outcomes. It is output in the
+bucket that sections 7 and 8 give, it is dropped and counted once under its
+cause, or it is lost and counted nowhere. It is never output in another
+bucket and never output or counted twice. The outcome allowed for a hit of
+a good run-input frame depends on the ``link_clk`` edge at which the last
+byte of the frame is sampled. Frames with a code, crc or sync outcome are
+counted as section 3.3 states in every case. Edge +n is the n-th rising
+edge of ``link_clk`` after the reset pin changes, and edge -n the n-th one
+before it.
+
+The outcomes around a fall of ``link_rst_n`` are given below. Counts kept
+in the link domain are lost with its counters in every row.
+
+=========================== ===============================================
+Last byte sampled at        Outcome of each hit of the frame
+=========================== ===============================================
+edge -64 or earlier         Output or counted, on the conditions below
+edge -63 to -2              Output, counted or lost
+edge -1 or later            Lost, because the frame is never committed
+=========================== ===============================================
+
+The first row holds at up to nominal load and with the nominal clocks when
+``m_axis_tready`` has been high since the run started, and when no command
+was pending and STATUS bit 2 was clear during the 256 link clocks before
+the pin falls. A hit can otherwise wait longer between its receiver and its
+router, and it is lost if it is still there. The sort domain empties that
+path at the third or fourth rising edge of ``sort_clk`` after the pin falls,
+up to and including a hit that waits at a router input without having been
+taken. Every hit that a router has taken into its bank's ordered stream by
+then is output or counted.
+
+The outcomes around a fall of ``sort_rst_n`` are given below.
+
+=========================== ===============================================
+Last byte sampled at        Outcome of each hit of the frame
+=========================== ===============================================
+edge +2 or earlier          Output if the trailer of its slice was accepted
+                            before the pin fell, otherwise lost
+edge +3                     As the row above, or fifo overflow
+edge +4 or later            Fifo overflow, until the resynchronizing marker
+=========================== ===============================================
+
+A slice whose trailer was not accepted before the pin fell counts for
+nothing, although some of its beats were accepted. A drop counted in the
+sort domain is lost with the sort-domain counters unless a trailer accepted
+before the pin fell carried it. Drops counted in the link domain are kept.
+
+Resets are seen together when the two reset pulses overlap or are less than
+one sort clock apart. When the later of the two reset pins rises, the link
+side releases the crossing at edge +h, where h is 7 to 12, or 7 to 18 after
+resets seen together. If the run is active, the receivers then write the
+RUN_START marker of section 12.2 as for a command accepted at edge +(h + 1)
+in section 6.2. A run-input frame whose comma is sampled at edge +8 or
+earlier is therefore dropped as fifo overflow, and one whose comma is
+sampled at edge +15 or later is handled as in normal operation. Between the
+two, either is allowed. The sort domain releases its half of the crossing
+31 to 52 rising edges of ``sort_clk`` after the pin rises, or 31 to 72
+after resets seen together.
+

@@ -16,6 +16,7 @@ module ahs_hit_filter (
     input wire [16*17-1:0] cfg_mask,
     input wire [     15:0] cfg_col_range,
     input wire [     15:0] cfg_row_range,
+    input wire             link_reset,
 
     output wire ev_masked,
     output wire ev_range
@@ -69,7 +70,9 @@ module ahs_hit_filter (
     // Pipeline register
     // ------------------------------------------------------------------------
     // Nothing is taken from the crossing FIFO while in reset, whose output
-    // stays valid until the crossing hold rises.
+    // stays valid until the crossing hold rises. A link-domain reset drops
+    // the registered entry along with the FIFO, so no hit can reach a router
+    // after the flush that follows that reset has begun.
     reg alive_q;
     reg out_valid_q;
     reg [AHS_FIFO_W-1:0] out_data_q;
@@ -89,7 +92,9 @@ module ahs_hit_filter (
             ev_range_q  <= 1'b0;
         end else begin
             alive_q <= 1'b1;
-            if (in_ready) begin
+            if (link_reset) begin
+                out_valid_q <= 1'b0;
+            end else if (in_ready) begin
                 out_valid_q <= in_pass;
             end
             ev_masked_q <= in_take & in_masked;
@@ -103,7 +108,7 @@ module ahs_hit_filter (
         end
     end
 
-    assign out_valid = out_valid_q;
+    assign out_valid = out_valid_q & ~link_reset;
     assign out_data  = out_data_q;
     assign ev_masked = ev_masked_q;
     assign ev_range  = ev_range_q;

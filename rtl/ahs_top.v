@@ -495,6 +495,7 @@ module ahs_top #(
                 .cfg_mask     (cfg_mask[link*272+:272]),
                 .cfg_col_range(cfg_col_range[link*16+:16]),
                 .cfg_row_range(cfg_row_range[link*16+:16]),
+                .link_reset   (sort_sees_link_reset),
                 .ev_masked    (ev_masked[link]),
                 .ev_range     (ev_range[link])
             );

@@ -79,9 +79,7 @@ module ahs_ts_ext #(
     wire in_hit    = in_take & ~in_marker;
     // verilog_format: on
 
-    // While the link domain is in reset, a marker belongs to a cancelled
-    // command. It is taken at once, without queue room, and dropped.
-    assign in_ready = alive_q & ((link_reset & in_marker) | (~mk_held & (in_flight < OUT_DEPTH)));
+    assign in_ready = alive_q & ~mk_held & (in_flight < OUT_DEPTH);
 
     // ------------------------------------------------------------------------
     // Stage A: unwrap against R
@@ -171,19 +169,33 @@ module ahs_ts_ext #(
         end
     end
 
-    assign out_valid = (out_count != {OUT_CNT_W{1'b0}});
+    assign out_valid = (out_count != {OUT_CNT_W{1'b0}}) & ~link_reset;
     assign out_seq   = out_mem[out_rd_ptr][OUT_W-1:AHS_ENTRY_W];
     assign out_entry = out_mem[out_rd_ptr][AHS_ENTRY_W-1:0];
 
     // ------------------------------------------------------------------------
     // Control
     // ------------------------------------------------------------------------
+    // While the link domain is in reset every stage is emptied with no drop
+    // event, like the crossing FIFO ahead of it. The flush that follows the
+    // reset then finds every hit that will reach the router, and a marker of
+    // the cancelled command goes with the rest.
     reg ev_late_q;
     reg ev_early_q;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             alive_q    <= 1'b0;
+            valid_a    <= 1'b0;
+            valid_b    <= 1'b0;
+            out_count  <= {OUT_CNT_W{1'b0}};
+            out_wr_ptr <= {OUT_PTR_W{1'b0}};
+            out_rd_ptr <= {OUT_PTR_W{1'b0}};
+            mk_held    <= 1'b0;
+            ev_late_q  <= 1'b0;
+            ev_early_q <= 1'b0;
+        end else if (link_reset) begin
+            alive_q    <= 1'b1;
             valid_a    <= 1'b0;
             valid_b    <= 1'b0;
             out_count  <= {OUT_CNT_W{1'b0}};
@@ -211,9 +223,7 @@ module ahs_ts_ext #(
                 out_count <= out_count - {{(OUT_CNT_W - 1) {1'b0}}, 1'b1};
             end
 
-            if (link_reset) begin
-                mk_held <= 1'b0;
-            end else if (in_take && in_marker) begin
+            if (in_take && in_marker) begin
                 mk_held <= 1'b1;
             end else if (mk_release && mk_valid) begin
                 mk_held <= 1'b0;

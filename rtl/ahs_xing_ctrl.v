@@ -87,9 +87,10 @@ module ahs_xing_ctrl (
     // reach the outputs only through a clock edge. Both clocks run during
     // reset, so every stage is loaded within two edges.
     // verilog_format: off
-    localparam CAPTURE_W = 2;
-    localparam FOLLOW_W  = PHASE_W + 1;
-    localparam AGE_W     = 2;
+    localparam CAPTURE_W    = 2;
+    localparam FOLLOW_W     = PHASE_W + 1;
+    localparam AGE_W        = 2;
+    localparam QUIET_CYCLES = 24;
     // verilog_format: on
 
     wire [CAPTURE_W-1:0] link_capture_seen;
@@ -144,6 +145,8 @@ module ahs_xing_ctrl (
     // ------------------------------------------------------------------------
     // Sort side, leader
     // ------------------------------------------------------------------------
+    reg [QUIET_CYCLES-1:0] sort_quiet;
+
     // The sort side steps through the four phases and the link side echoes
     // each one once it has acted on it. The leader moves on only when the
     // echo equals its own phase, whatever the clock ratio.
@@ -154,6 +157,8 @@ module ahs_xing_ctrl (
     wire [PHASE_W-1:0] sort_echo         = sort_follow_seen[PHASE_W-1:0];
     wire               sort_link_request = sort_follow_seen[PHASE_W];
     wire               sort_echo_match   = (sort_echo == sort_phase);
+    wire               sort_force        = sort_own_reset & sort_other_reset;
+    wire               sort_settled      = &sort_quiet;
     // verilog_format: on
 
     reg                sort_pend;
@@ -171,7 +176,7 @@ module ahs_xing_ctrl (
     always @(*) begin
         case (sort_phase)
             PHASE_HOLD: begin
-                if (sort_echo_match) begin
+                if (sort_echo_match && sort_settled) begin
                     sort_phase_next = PHASE_CLEAR;
                 end else begin
                     sort_phase_next = PHASE_HOLD;
@@ -203,10 +208,14 @@ module ahs_xing_ctrl (
         // The handshake flops have no reset. While both domains are in
         // reset the phase is loaded with HOLD, which gives a known state from
         // power-up (the link side follows through its view of the phase).
-        // A load on one reset alone could let an echo of the previous round
-        // advance the new one, so outside that case the phase only moves
+        // Echoes of the round that a load cuts short can still be in the
+        // synchronizers and would walk the new round through CLEAR and
+        // RELEASE, so HOLD is left only QUIET_CYCLES clocks after a load
+        // that changed the phase. That covers four link clocks and three
+        // sort clocks, the longest time an echo can lag the phase, up to a
+        // clock ratio of five. Outside this case the phase only moves
         // forward.
-        if (sort_own_reset && sort_other_reset) begin
+        if (sort_force) begin
             sort_phase_next = PHASE_HOLD;
         end
     end
@@ -216,6 +225,16 @@ module ahs_xing_ctrl (
             | (sort_pend & ~((sort_phase == PHASE_CLEAR) && (sort_phase_next == PHASE_RELEASE)));
         sort_hold_next = sort_pend_next | (sort_phase_next != PHASE_RUN);
         sort_sees_next = sort_other_reset | (sort_sees_q & sort_hold_next);
+    end
+
+    // A shift register rather than a counter, so it fills with ones from
+    // any first value, an unknown one included
+    always @(posedge sort_clk) begin
+        if (sort_force && (sort_phase != PHASE_HOLD)) begin
+            sort_quiet <= {QUIET_CYCLES{1'b0}};
+        end else begin
+            sort_quiet <= {sort_quiet[QUIET_CYCLES-2:0], 1'b1};
+        end
     end
 
     always @(posedge sort_clk) begin

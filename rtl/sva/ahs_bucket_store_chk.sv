@@ -4,7 +4,8 @@
 module ahs_bucket_store_chk #(
     parameter LANES   = 3,
     parameter BUCKETS = 256,
-    parameter SLOTS   = 32
+    parameter SLOTS   = 32,
+    parameter INDEX_W = $clog2(BUCKETS)
 ) (
     input wire                   clk,
     input wire                   rst_n,
@@ -25,6 +26,12 @@ module ahs_bucket_store_chk #(
     input wire                   lane_ready,
     input wire [      LANES-1:0] ev_overflow,
     input wire [      LANES-1:0] ev_stored,
+    input wire                   op_valid,
+    input wire [            1:0] op_code,
+    input wire [           29:0] op_seq,
+    input wire                   op_write,
+    input wire                   read_valid,
+    input wire [    INDEX_W-1:0] read_index,
     input wire                   fill_write,
     input wire [$clog2(SLOTS):0] fill_value,
     input wire                   ram_en,
@@ -34,9 +41,9 @@ module ahs_bucket_store_chk #(
 );
 
     // verilog_format: off
-    localparam       INDEX_W    = $clog2(BUCKETS);
     localparam       LANE_DEPTH = 16;
     localparam [1:0] OP_HIT     = 2'd0;
+    localparam [1:0] OP_LOST    = 2'd1;
     localparam [1:0] OP_CLOSE   = 2'd2;
     // verilog_format: on
 
@@ -98,6 +105,63 @@ module ahs_bucket_store_chk #(
     assign cmd_index     = rd_cmd_seq[INDEX_W-1:0];
     assign st_hit        = st_take && (st_op == OP_HIT);
     assign write_allowed = !closed_q[st_index] && !(reading_q && (reading_index_q == st_index));
+
+    // Close floor, one past the last close through the fill stage. Closes
+    // arrive in increasing order, so every hit or lost mark behind one must
+    // lie at or above it, or it lands in a bucket already closed.
+    reg         floor_valid_q;
+    reg  [29:0] floor_q;
+    wire [29:0] floor_diff;
+    wire        op_carries_hit;
+    wire        above_floor;
+
+    assign floor_diff     = op_seq - floor_q;
+    assign op_carries_hit = op_valid && ((op_code == OP_HIT) || (op_code == OP_LOST));
+    assign above_floor    = !floor_valid_q || !floor_diff[29];
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            floor_valid_q <= 1'b0;
+            floor_q       <= 30'd0;
+        end else if (op_valid && (op_code == OP_CLOSE)) begin
+            floor_valid_q <= 1'b1;
+            floor_q       <= op_seq + 30'd1;
+        end
+    end
+
+    // Sequence number written per index. Every hit that a read returns must
+    // have been written with the sequence number of that read, or it belongs
+    // to another lap of the ring. The read of an index takes the writes of
+    // the same cycle (write first).
+    reg  [BUCKETS-1:0] written_any_q;
+    reg  [       29:0] written_seq_q                  [0:BUCKETS-1];
+    reg  [       29:0] read_seq_q;
+    wire [INDEX_W-1:0] op_index = op_seq[INDEX_W-1:0];
+    wire               read_has_hits;
+    wire [       29:0] read_written_seq;
+
+    assign read_has_hits = written_any_q[read_index] || (op_write && (op_index == read_index));
+    assign read_written_seq = (op_write && (op_index == read_index)) ? op_seq : written_seq_q[read_index];
+
+    always @(posedge clk) begin
+        if (cmd_take) begin
+            read_seq_q <= rd_cmd_seq;
+        end
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            written_any_q <= {BUCKETS{1'b0}};
+        end else begin
+            if (op_write) begin
+                written_any_q[op_index] <= 1'b1;
+                written_seq_q[op_index] <= op_seq;
+            end
+            if (read_valid) begin
+                written_any_q[read_index] <= 1'b0;
+            end
+        end
+    end
 
     // Lane entry held under backpressure
     reg        lane_wait_q;
@@ -166,6 +230,9 @@ module ahs_bucket_store_chk #(
             assert (!fill_write || fill_value <= SLOTS);
             assert (!rd_count_valid || rd_count <= SLOTS);
             assert (!st_hit || write_allowed);
+            assert (!op_carries_hit || above_floor);
+            assert (!(op_write && written_any_q[op_index]) || written_seq_q[op_index] == op_seq);
+            assert (!(read_valid && read_has_hits) || read_written_seq == read_seq_q);
             assert (!lane_push || lane_level < LANE_DEPTH);
             assert (lane_level <= LANE_DEPTH);
             assert (!lane_wait_q || (lane_valid && (lane_entry == lane_entry_q)));
@@ -218,6 +285,17 @@ module ahs_bucket_store_chk #(
     a_no_write_after_close :
     assert property (@(posedge clk) disable iff (!checking) st_hit |-> write_allowed);
 
+    a_no_hit_below_close :
+    assert property (@(posedge clk) disable iff (!checking) op_carries_hit |-> above_floor);
+
+    a_one_lap_per_index :
+    assert property (@(posedge clk) disable iff (!checking)
+        op_write && written_any_q[op_index] |-> written_seq_q[op_index] == op_seq);
+
+    a_read_matches_written :
+    assert property (@(posedge clk) disable iff (!checking)
+        read_valid && read_has_hits |-> read_written_seq == read_seq_q);
+
     a_lane_no_overflow :
     assert property (@(posedge clk) disable iff (!checking) lane_push |-> lane_level < LANE_DEPTH);
 
@@ -246,7 +324,8 @@ endmodule
 bind ahs_bucket_store ahs_bucket_store_chk #(
     .LANES  (LANES),
     .BUCKETS(BUCKETS),
-    .SLOTS  (SLOTS)
+    .SLOTS  (SLOTS),
+    .INDEX_W(INDEX_W)
 ) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -267,6 +346,12 @@ bind ahs_bucket_store ahs_bucket_store_chk #(
     .lane_ready    (lane_ready),
     .ev_overflow   (ev_overflow),
     .ev_stored     (ev_stored),
+    .op_valid      (op_valid_q),
+    .op_code       (op_code_q),
+    .op_seq        (op_seq_q),
+    .op_write      (op_write),
+    .read_valid    (cmd_valid_q),
+    .read_index    (cmd_index_q),
     .fill_write    (fill_update),
     .fill_value    (fill_next),
     .ram_en        (ram_en_q),

@@ -79,6 +79,7 @@ module ahs_link_cdc_chk #(
     end
 
     wire [PTR_W-1:0] rd_sync_step = rd_sync_ptr - rd_sync_prev;
+    wire [PTR_W-1:0] rd_sync_lead = wr_published_ptr - rd_sync_prev;
 
     // Properties keep their layout, because the formatter splits calls such as
     // $past and $stable across lines.
@@ -123,11 +124,13 @@ module ahs_link_cdc_chk #(
     // ------------------------------------------------------------------------
     // The write half may clear its pointers while this half only holds (a
     // reset that restarts the handshake), so the step is checked while the
-    // read half runs.
+    // read half runs. The synchronized pointer must be a value the published
+    // pointer has held since the last read clock. A read clock that pauses
+    // while the writer publishes can see a step of several entries.
     a_sync_pointer_step :
     assert property (@(posedge rd_clk) disable iff (!rd_armed || rd_clear || rd_hold)
-        $past(rd_armed && !rd_clear) |-> rd_sync_step <= 1)
-    else $error("synchronized pointer moved more than one entry in a read clock");
+        $past(rd_armed && !rd_clear) |-> rd_sync_step <= rd_sync_lead)
+    else $error("synchronized pointer outside the values published since the last read clock");
 
     a_no_read_when_empty :
     assert property (@(posedge rd_clk) disable iff (!rd_armed || rd_clear)

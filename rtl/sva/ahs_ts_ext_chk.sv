@@ -33,6 +33,8 @@ module ahs_ts_ext_chk (
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             hits_open <= 4'd0;
+        end else if (link_reset) begin
+            hits_open <= 4'd0;
         end else begin
             hits_open <= hits_open + {3'd0, hit_in} - {3'd0, hit_out} - {3'd0, hit_drop};
         end
@@ -46,18 +48,25 @@ module ahs_ts_ext_chk (
     // ------------------------------------------------------------------------
     a_out_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        out_valid && !out_ready |=> out_valid && $stable(out_seq) && $stable(out_entry))
+        out_valid && !out_ready |=> link_reset
+            || (out_valid && $stable(out_seq) && $stable(out_entry)))
     else $error("router output changed or withdrawn while waiting");
 
     a_in_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid && !in_ready |=> in_valid && $stable(in_data))
+        in_valid && !in_ready |=> link_reset || (in_valid && $stable(in_data)))
     else $error("input entry changed or withdrawn while waiting");
 
     a_one_outcome :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(ev_late && ev_early))
     else $error("hit counted both late and early");
+
+    a_reset_silent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        link_reset |-> !in_valid && !out_valid && !mk_valid
+            ##1 !ev_late && !ev_early)
+    else $error("entry, hit or drop event while the link domain is in reset");
 
     a_hits_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)

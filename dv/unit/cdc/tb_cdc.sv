@@ -20,6 +20,7 @@ module tb_cdc;
     localparam int RESETS_SORT = 2;
     localparam int RESETS_PULSE = 3;
     localparam int RESETS_MIXED = 4;
+    localparam int RESETS_CHAIN = 5;
 
     // ------------------------------------------------------------------------
     // Clocks and resets
@@ -431,6 +432,22 @@ module tb_cdc;
         endcase
     endfunction
 
+    // One reset, then short pulses of both pins a few nanoseconds apart
+    // while the handshake of the first one still runs
+    task automatic chain_resets();
+        bit first_link;
+        first_link = 1'($urandom_range(0, 1));
+        pulse_reset(1'($urandom_range(0, 1)), reset_width(1'b0));
+        #($urandom_range(0, 12000) / 100.0);
+        fork
+            pulse_reset(first_link, 1.0 + $urandom_range(0, 2000) / 1000.0);
+            begin
+                #($urandom_range(0, 250) / 100.0);
+                pulse_reset(!first_link, 1.0 + $urandom_range(0, 2000) / 1000.0);
+            end
+        join
+    endtask
+
     task automatic inject_resets(input int mode, input int link_cycles_total);
         int elapsed;
         int wait_cycles;
@@ -456,6 +473,9 @@ module tb_cdc;
                     end else begin
                         pulse_reset(1'($urandom_range(0, 1)), reset_width(1'b0));
                     end
+                end
+                RESETS_CHAIN: begin
+                    chain_resets();
                 end
                 default:      ;
             endcase
@@ -580,6 +600,7 @@ module tb_cdc;
         run_phase("pulses shorter than a link clock", RESETS_PULSE, 20, 100);
         run_phase("resets of both sides, heavy backpressure", RESETS_MIXED, 2, 40);
         run_phase("resets of both sides, free reader", RESETS_MIXED, 100, 100);
+        run_phase("reset pairs during a running handshake", RESETS_CHAIN, 20, 100);
 
         finish_run();
     end
