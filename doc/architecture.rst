@@ -27,7 +27,12 @@ ahs_ts_ext           sort, per link      Unwrap, sequence number, window check,
                                          marker hold
 ahs_bank_router      sort, per bank      Round robin, tokens, late recheck, quota
 ahs_bucket_store     sort, per bank      Fill counters, SRAM, read, lane FIFO
-ahs_readout_seq      sort                Close, barrier, flush, skip, read order
+ahs_readout_seq      sort                Barriers, close pointer, tokens, flush,
+                                         skip
+ahs_seq_time         sort, in sequencer  Reference time, close target, epoch
+                                         starts
+ahs_seq_read         sort, in sequencer  Read pointer, read commands, slice
+                                         descriptors
 ahs_slice_packer     sort                Merge, header, data, trailer, stream
 ahs_ctrl_status      sort                APB4 slave, sort counters, bridge
 ==================== =================== ======================================
@@ -90,6 +95,24 @@ after it has seen that the other side holds. The hold is released once both
 resets have been released and both halves are clear. The same handshake
 cancels a pending run-control command and a pending bridge access.
 
+The sort side leads the handshake through the phases RUN, HOLD, CLEAR and
+RELEASE, and the link side echoes each one once it has acted on it. The
+handshake flops have no reset. While both resets are seen the leader is
+loaded with HOLD, which gives a known state from power-up. A load can cut a
+round short while its echoes are still in the synchronizers, and those
+echoes would walk the new round through CLEAR and RELEASE before the link
+half has been cleared again. The leader therefore leaves HOLD only 24 sort
+clocks after a load that changed its phase, longer than an echo can lag the
+phase (four link clocks and three sort clocks).
+
+A link-domain reset also empties the sort-side stages behind each FIFO. In
+the cycle that the FIFO read side starts to hold, the filter register and
+the extender stages and queue stop offering hits, and they are cleared
+while the hold lasts, with no drop event. The sequencer starts the flush
+that follows the reset only after it has seen the same reset, so its probe
+finds every hit that can still reach a router, and none can arrive behind
+the last probe and stay in the ring.
+
 3 Ordering
 ==========
 
@@ -126,6 +149,19 @@ answers (newest sequence number written and occupancy), so hits that are
 still between router and store are included. It updates the broadcasts of
 base, R and C before it releases the markers.
 
+Only one probe is outstanding at a time. A flush or skip leaves its result
+state only after every store has answered, so an answer is never counted
+against a later probe.
+
+A link-domain reset drops the markers on the link path, so a barrier whose
+markers had not all arrived leaves no trace in the sequencer. A barrier that
+the sequencer has already taken is carried out in the sort domain (the flush,
+and for a TS_RESET the new epoch), but it ends with no marker release and no
+completion toggle. The heads may by then hold the markers of a command
+accepted after the reset, and a release would discard them. The flush of the
+link-domain reset follows, and that command's barrier is taken once the
+sequencer is idle again.
+
 3.4 Full ring and skip
 ----------------------
 
@@ -134,6 +170,24 @@ closes overdue, nothing more closes until every closed bucket has been read
 (P = C). A probe then tells whether any bank holds a hit. If none does, C and
 P jump to the close target in one step and the next header carries the
 number of buckets skipped. A skip is allowed only from this state.
+
+3.5 Sequencer units
+-------------------
+
+The sequencer ahs_readout_seq holds the barrier state machine, the close
+pointer C, the token port, the flush and the skip. It contains two units of
+its own. ahs_seq_time computes R and the close target, and keeps base, the
+epoch and the table of pending epoch starts, which labels each slice with its
+epoch and base as P reaches it. ahs_seq_read keeps P and the ring fill C - P,
+counts the closes that each store has not yet reported, issues the read
+commands and builds the slice descriptors. Every barrier action is decided
+in the sequencer and reaches the two units as a strobe (epoch start, offset
+adoption, pointer load), so each register keeps a single writer.
+
+After a sort-domain reset the first RUN_START loads C = P = CT, or base while
+R < L. The test is the borrow of R - L. A test of R - L modulo 2^32 against a
+small negative range would also catch R just below 2^32, where CT must be
+taken.
 
 4 Budgets
 =========

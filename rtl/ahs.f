@@ -14,6 +14,8 @@ rtl/ahs_ts_ext.v
 rtl/ahs_bank_router.v
 rtl/ahs_bucket_store.v
 rtl/ahs_epoch_fifo.v
+rtl/ahs_seq_time.v
+rtl/ahs_seq_read.v
 rtl/ahs_readout_seq.v
 rtl/ahs_slice_packer.v
 rtl/ahs_ctrl_status.v

@@ -84,19 +84,10 @@ module ahs_readout_seq #(
     // ------------------------------------------------------------------------
     localparam FILL_W = $clog2(BUCKETS) + 1;
     localparam SCAN_W = (BANKS > 1) ? $clog2(BANKS) : 1;
-    localparam COUNT_W = 7;
-    localparam ENTRY_W = AHS_EPOCH_W + AHS_SEQ_W;
-    localparam EPOCH_DEPTH = 4;
     localparam SETTLE_W = 3;
-    localparam TICK_RUN_W = 4;
-    localparam SKIP_W = 32;
-    localparam YOUNG_LSB = 8;
 
-    localparam integer BUCKETS_I = BUCKETS;
     localparam integer FLUSH_MAX_I = BUCKETS - 1;
-    localparam [FILL_W-1:0] FILL_FULL = BUCKETS_I[FILL_W-1:0];
     localparam [FILL_W-1:0] FLUSH_MAX = FLUSH_MAX_I[FILL_W-1:0];
-    localparam [AHS_SEQ_W-1:0] RING_SPAN = BUCKETS_I[AHS_SEQ_W-1:0];
     localparam [SETTLE_W-1:0] SETTLE_CYCLES = 3'd5;
     localparam integer SCAN_LAST_I = BANKS - 1;
     localparam [SCAN_W-1:0] SCAN_LAST = SCAN_LAST_I[SCAN_W-1:0];
@@ -127,13 +118,11 @@ module ahs_readout_seq #(
     localparam [1:0] FLUSH_DRAIN = 2'd1;
     localparam [1:0] FLUSH_LINK = 2'd2;
 
-    integer b;
-
     // Link 0 speaks for the barrier, because every link stops at a marker of
     // the same command. Closes are tracked by count per store, so the close
     // numbers the stores report are only checked by the bound checker.
     /* verilator lint_off UNUSEDSIGNAL */
-    wire    unused_inputs;
+    wire unused_inputs;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign unused_inputs = ^{mk_cmd[LINKS*AHS_CMD_W-1:AHS_CMD_W], mk_offset[LINKS*32-1:32], close_seq_in};
@@ -141,131 +130,103 @@ module ahs_readout_seq #(
     // ------------------------------------------------------------------------
     // Registers
     // ------------------------------------------------------------------------
-    reg  [      STATE_W-1:0] state_q;
-    reg                      running_q;
-    reg                      fresh_q;
-    reg                      link_reset_pending_q;
+    reg  [    STATE_W-1:0] state_q;
+    reg                    running_q;
+    reg                    fresh_q;
+    reg                    link_reset_pending_q;
 
-    reg  [             31:0] offset_q;
-    reg                      offset_stale_q;
-    reg                      jump_seen_q;
-    reg  [   TICK_RUN_W-1:0] tick_run_q;
-    reg  [             31:0] ref_q;
-    reg                      time_valid_q;
-    reg  [    AHS_SEQ_W-1:0] ref_late_q;
-    reg  [    AHS_SEQ_W-1:0] target_q;
-    reg                      target_ahead_q;
+    reg  [  AHS_SEQ_W-1:0] close_q;
+    reg                    close_cool_q;
 
-    reg  [    AHS_SEQ_W-1:0] base_q;
-    reg  [  AHS_EPOCH_W-1:0] epoch_q;
-    reg  [    AHS_SEQ_W-1:0] close_q;
-    reg  [    AHS_SEQ_W-1:0] read_q;
-    reg  [    AHS_SEQ_W-1:0] window_end_q;
-    reg  [       FILL_W-1:0] fill_q;
-    reg                      close_cool_q;
-    reg  [       FILL_W-1:0] unreported_q         [0:BANKS-1];
+    reg                    tok_request_q;
+    reg  [  AHS_TOK_W-1:0] tok_kind_q;
+    reg  [  AHS_SEQ_W-1:0] tok_seq_q;
 
-    reg                      tok_request_q;
-    reg  [    AHS_TOK_W-1:0] tok_kind_q;
-    reg  [    AHS_SEQ_W-1:0] tok_seq_q;
+    reg  [  AHS_CMD_W-1:0] barrier_cmd_q;
+    reg  [           31:0] barrier_offset_q;
+    reg                    barrier_active_q;
+    reg                    barrier_link_reset_q;
+    reg                    release_q;
+    reg                    release_cool_q;
+    reg                    toggle_q;
+    reg  [   SETTLE_W-1:0] settle_q;
 
-    reg  [    AHS_CMD_W-1:0] barrier_cmd_q;
-    reg  [             31:0] barrier_offset_q;
-    reg                      barrier_active_q;
-    reg                      barrier_link_reset_q;
-    reg                      release_q;
-    reg                      release_cool_q;
-    reg                      toggle_q;
-    reg  [     SETTLE_W-1:0] settle_q;
+    reg  [    FLUSH_W-1:0] flush_mode_q;
+    reg                    flush_any_q;
+    reg                    flush_more_q;
+    reg                    flush_empty_q;
+    reg  [  AHS_SEQ_W-1:0] flush_last_q;
+    reg  [     FILL_W-1:0] flush_left_q;
+    reg  [     SCAN_W-1:0] scan_q;
 
-    reg  [      FLUSH_W-1:0] flush_mode_q;
-    reg                      flush_any_q;
-    reg                      flush_more_q;
-    reg                      flush_empty_q;
-    reg  [    AHS_SEQ_W-1:0] flush_last_q;
-    reg  [       FILL_W-1:0] flush_left_q;
-    reg  [       SCAN_W-1:0] scan_q;
+    reg  [  AHS_SEQ_W-1:0] skip_target_q;
+    reg  [  AHS_SEQ_W-1:0] skip_lead_q;
 
-    reg  [    AHS_SEQ_W-1:0] skip_target_q;
-    reg  [    AHS_SEQ_W-1:0] skip_lead_q;
-    reg  [       SKIP_W-1:0] skip_pending_q;
+    reg  [      BANKS-1:0] probe_done_q;
+    reg  [      BANKS-1:0] probe_occupied_q;
+    reg  [      BANKS-1:0] probe_ahead_q;
+    reg  [  AHS_SEQ_W-1:0] probe_newest_q       [0:BANKS-1];
 
-    reg  [        BANKS-1:0] probe_done_q;
-    reg  [        BANKS-1:0] probe_occupied_q;
-    reg  [        BANKS-1:0] probe_ahead_q;
-    reg  [    AHS_SEQ_W-1:0] probe_newest_q       [0:BANKS-1];
-
-    reg  [    AHS_SEQ_W-1:0] current_base_q;
-    reg  [  AHS_EPOCH_W-1:0] current_epoch_q;
-    reg                      tail_match_q;
-
-    reg                      rd_busy_q;
-    reg  [        BANKS-1:0] rd_count_seen_q;
-    reg  [        BANKS-1:0] rd_done_q;
-    reg  [BANKS*COUNT_W-1:0] rd_count_q;
-    reg  [        BANKS-1:0] rd_lost_q;
-    reg  [    AHS_SEQ_W-1:0] rd_seq_q;
-    reg  [    AHS_SEQ_W-1:0] rd_base_q;
-    reg  [    AHS_SEQ_W-1:0] rd_bucket_q;
-    reg  [  AHS_EPOCH_W-1:0] rd_epoch_q;
-    reg  [       SKIP_W-1:0] rd_skip_q;
-    reg                      desc_sent_q;
+    // ------------------------------------------------------------------------
+    // Time and read side
+    // ------------------------------------------------------------------------
+    wire                   tick_steady;
+    wire                   offset_stale;
+    wire [  AHS_SEQ_W-1:0] close_target;
+    wire [  AHS_SEQ_W-1:0] target_lead;
+    wire                   target_ahead;
+    wire                   epoch_young;
+    wire                   epoch_room;
+    wire [  AHS_SEQ_W-1:0] slice_base;
+    wire [AHS_EPOCH_W-1:0] slice_epoch;
+    wire                   ring_full;
+    wire                   ring_empty;
+    wire                   read_busy;
+    wire                   rd_issue;
 
     // ------------------------------------------------------------------------
     // Conditions
     // ------------------------------------------------------------------------
-    wire                     tok_ready_all;
-    wire                     tok_idle;
-    wire                     ring_full;
-    wire                     ring_empty;
-    wire                     tick_steady;
-    wire                     time_ok;
-    wire                     release_block;
-    wire                     barrier_seen;
-    wire                     discard;
-    wire [    AHS_SEQ_W-1:0] target_lead;
-    // The two fine bits fall off in the division by four
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [             31:0] ref_late;
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire [    AHS_SEQ_W-1:0] scan_lead;
-    wire [    AHS_SEQ_W-1:0] flush_lead;
+    wire                   tok_ready_all;
+    wire                   tok_idle;
+    wire                   time_ok;
+    wire                   release_block;
+    wire                   barrier_seen;
+    wire                   link_cancel;
+    wire [  AHS_SEQ_W-1:0] scan_lead;
+    wire [  AHS_SEQ_W-1:0] flush_lead;
 
     // Observed by the bound checker only
     /* verilator lint_off UNUSEDSIGNAL */
-    wire                     flush_count;
+    wire                   flush_count;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    wire [    AHS_SEQ_W-1:0] start_fresh;
-    wire [    AHS_SEQ_W-1:0] start_seq;
-    wire                     start_moves;
-    wire                     epoch_young;
-    wire                     probe_all;
-    wire                     skip_ok;
+    wire [  AHS_SEQ_W-1:0] start_fresh;
+    wire [  AHS_SEQ_W-1:0] start_seq;
+    wire                   start_moves;
+    wire                   probe_all;
+    wire                   skip_ok;
 
     assign tok_ready_all = &tok_ready;
     assign tok_idle      = !tok_request_q;
-    assign ring_full     = (fill_q == FILL_FULL);
-    assign ring_empty    = (fill_q == {FILL_W{1'b0}});
-    assign tick_steady   = &tick_run_q;
-    assign time_ok       = time_valid_q && tick_steady;
+    assign time_ok       = time_valid && tick_steady;
     assign release_block = release_q || release_cool_q;
     assign barrier_seen  = (&mk_valid) && !link_in_reset && !release_block;
-    assign discard       = link_in_reset && (|mk_valid) && !barrier_active_q && !release_block;
-    assign target_lead   = target_q - close_q;
     assign scan_lead     = probe_newest_q[scan_q] - flush_last_q;
     assign flush_lead    = flush_last_q - close_q;
     assign flush_count   = (state_q == ST_FLUSH_COUNT);
     assign probe_all     = &probe_done_q;
     assign skip_ok       = !(|probe_occupied_q) && !(|probe_ahead_q);
 
-    // Straight after a sort-domain reset C is loaded rather than compared. A
-    // close target less than one lateness past the epoch start is taken as
-    // the start itself, because R - L is then negative only by L.
+    // Straight after a sort-domain reset C is loaded rather than compared.
+    // While R < L the close target lies below the epoch start, and the
+    // start itself is taken.
     assign start_moves   = (barrier_cmd_q == AHS_CMD_RUN_START) && !running_q;
-    assign epoch_young   = &ref_late_q[AHS_SEQ_W-1:YOUNG_LSB];
-    assign start_fresh   = epoch_young ? base_q : target_q;
-    assign start_seq     = fresh_q ? start_fresh : (target_ahead_q ? target_q : close_q);
+    assign start_fresh   = epoch_young ? seq_base : close_target;
+    assign start_seq     = fresh_q ? start_fresh : (target_ahead ? close_target : close_q);
+
+    // A link-domain reset cancels the barrier in progress
+    assign link_cancel   = barrier_link_reset_q || link_in_reset;
 
     // ------------------------------------------------------------------------
     // Tokens
@@ -278,7 +239,7 @@ module ahs_readout_seq #(
     wire close_fire;
     wire request_fire;
 
-    assign time_close_want = (state_q == ST_RUN) && time_ok && target_ahead_q && !close_cool_q &&
+    assign time_close_want = (state_q == ST_RUN) && time_ok && target_ahead && !close_cool_q &&
         !ring_full && tok_idle;
 
     assign flush_close_want = (state_q == ST_FLUSH_CLOSE) && flush_more_q && !ring_full && tok_idle;
@@ -300,249 +261,116 @@ module ahs_readout_seq #(
     wire                 ring_load;
     wire [AHS_SEQ_W-1:0] ring_load_seq;
 
-    assign follow_on     = (state_q == ST_IDLE) && !fresh_q && !offset_stale_q && tick_steady;
-    assign follow_now    = follow_on && target_ahead_q && !close_cool_q && ring_empty;
+    assign follow_on     = (state_q == ST_IDLE) && !fresh_q && !offset_stale && tick_steady;
+    assign follow_now    = follow_on && target_ahead && !close_cool_q && ring_empty;
     assign start_load    = (state_q == ST_LOAD) && tok_idle && start_moves;
     assign skip_commit   = (state_q == ST_SKIP_DECIDE) && skip_ok;
     assign ring_load     = follow_now || start_load || skip_commit;
     assign ring_load_seq = skip_commit ? skip_target_q : start_seq;
 
     // ------------------------------------------------------------------------
-    // Epoch starts
+    // Reference time, close target and epoch starts
     // ------------------------------------------------------------------------
-    // Each timestamp reset with closed buckets still unread queues its start
-    // number and epoch, and the read side takes them over as P reaches the
-    // start. An epoch that closed no bucket is overwritten in place. With
-    // EPOCH_DEPTH starts pending, a further timestamp reset waits for room.
-    wire [    ENTRY_W-1:0] fifo_head;
-    // Only the start number of the tail is compared
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [    ENTRY_W-1:0] fifo_tail;
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire                   fifo_empty;
-    wire                   fifo_full;
-    wire [    ENTRY_W-1:0] epoch_entry;
-    wire                   epoch_direct;
-    wire                   epoch_replace;
-    wire                   epoch_room;
-    wire                   epoch_step;
-    wire                   epoch_push;
-    wire                   head_match;
-    wire                   rd_issue;
-    wire                   fifo_pop;
-    wire [AHS_EPOCH_W-1:0] epoch_next;
+    wire epoch_step;
+    wire run_adopt;
 
-    assign epoch_next    = epoch_q + 1'b1;
-    assign epoch_entry   = {epoch_next, close_q};
-    assign epoch_direct  = fifo_empty && ring_empty;
-    assign epoch_replace = !fifo_empty && tail_match_q;
-    assign epoch_room    = epoch_direct || epoch_replace || !fifo_full;
-    assign epoch_step    = (state_q == ST_EPOCH) && !close_cool_q && epoch_room;
-    assign epoch_push    = epoch_step && !epoch_direct && !epoch_replace;
-    assign head_match    = !fifo_empty && (fifo_head[AHS_SEQ_W-1:0] == read_q);
-    assign fifo_pop      = (rd_issue && head_match) || (ring_load && !fifo_empty);
+    assign epoch_step = (state_q == ST_EPOCH) && !close_cool_q && epoch_room;
+    assign run_adopt  = (state_q == ST_ADOPT);
 
-    ahs_epoch_fifo #(
-        .DEPTH(EPOCH_DEPTH),
-        .WIDTH(ENTRY_W)
-    ) u_epoch_fifo (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .push   (epoch_push),
-        .replace(epoch_step && epoch_replace),
-        .data_in(epoch_entry),
-        .pop    (fifo_pop),
-        .head   (fifo_head),
-        .tail   (fifo_tail),
-        .empty  (fifo_empty),
-        .full   (fifo_full)
+    ahs_seq_time u_time (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .tick          (tick),
+        .tick_valid    (tick_valid),
+        .tick_jump     (tick_jump),
+        .link_in_reset (link_in_reset),
+        .cfg_lateness  (cfg_lateness),
+        .close_seq     (close_q),
+        .read_seq      (read_seq),
+        .ring_empty    (ring_empty),
+        .ring_load     (ring_load),
+        .epoch_start   (epoch_step),
+        .run_adopt     (run_adopt),
+        .barrier_offset(barrier_offset_q),
+        .slice_issue   (rd_issue),
+        .ref_time      (ref_time),
+        .time_valid    (time_valid),
+        .tick_steady   (tick_steady),
+        .offset_stale  (offset_stale),
+        .close_target  (close_target),
+        .target_lead   (target_lead),
+        .target_ahead  (target_ahead),
+        .epoch_young   (epoch_young),
+        .seq_base      (seq_base),
+        .epoch         (epoch),
+        .epoch_room    (epoch_room),
+        .slice_base    (slice_base),
+        .slice_epoch   (slice_epoch)
     );
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            current_base_q  <= {AHS_SEQ_W{1'b0}};
-            current_epoch_q <= {AHS_EPOCH_W{1'b0}};
-            tail_match_q    <= 1'b0;
-        end else begin
-            tail_match_q <= (fifo_tail[AHS_SEQ_W-1:0] == close_q);
-
-            if (epoch_step && epoch_direct) begin
-                current_base_q  <= close_q;
-                current_epoch_q <= epoch_next;
-            end else if (fifo_pop) begin
-                current_base_q  <= fifo_head[AHS_SEQ_W-1:0];
-                current_epoch_q <= fifo_head[ENTRY_W-1:AHS_SEQ_W];
-            end
-        end
-    end
-
     // ------------------------------------------------------------------------
-    // Reference time and close target
+    // Close pointer
     // ------------------------------------------------------------------------
-    // One subtraction or addition per stage: R, R - L, CT, then CT against C.
-    // The arithmetic shift of R - L is its floor division by four.
-    assign ref_late = ref_q - {{(32 - AHS_LATE_W) {1'b0}}, cfg_lateness};
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            tick_run_q     <= {TICK_RUN_W{1'b0}};
-            ref_q          <= 32'd0;
-            time_valid_q   <= 1'b0;
-            ref_late_q     <= {AHS_SEQ_W{1'b0}};
-            target_q       <= {AHS_SEQ_W{1'b0}};
-            target_ahead_q <= 1'b0;
-        end else begin
-            tick_run_q     <= {tick_run_q[TICK_RUN_W-2:0], tick_valid};
-            ref_q          <= tick - offset_q;
-            time_valid_q   <= tick_valid && !jump_seen_q && !tick_jump;
-            ref_late_q     <= ref_late[31:2];
-            target_q       <= base_q + ref_late_q;
-            target_ahead_q <= !target_lead[AHS_SEQ_W-1] && (target_lead != {AHS_SEQ_W{1'b0}});
-        end
-    end
-
-    // ------------------------------------------------------------------------
-    // Close and read pointers
-    // ------------------------------------------------------------------------
-    wire [BANKS-1:0] rd_done_all;
-    wire [BANKS-1:0] bank_closed;
-    wire             rd_finish;
-    wire [ SKIP_W:0] skip_sum;
-
-    assign rd_done_all = rd_done_q | rd_done;
-    assign rd_finish   = rd_busy_q && (&rd_done_all);
-    assign skip_sum    = {1'b0, skip_pending_q} + {{(SKIP_W + 1 - AHS_SEQ_W) {1'b0}}, skip_lead_q};
-
-    genvar g;
-    generate
-        for (g = 0; g < BANKS; g = g + 1) begin : g_closed
-            assign bank_closed[g] = (unreported_q[g] < fill_q);
-        end
-    endgenerate
-
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             close_q      <= {AHS_SEQ_W{1'b0}};
-            read_q       <= {AHS_SEQ_W{1'b0}};
-            window_end_q <= RING_SPAN;
-            fill_q       <= {FILL_W{1'b0}};
             close_cool_q <= 1'b0;
-            for (b = 0; b < BANKS; b = b + 1) begin
-                unreported_q[b] <= {FILL_W{1'b0}};
-            end
         end else begin
             close_cool_q <= close_fire || ring_load;
-            window_end_q <= read_q + RING_SPAN;
 
             if (ring_load) begin
                 close_q <= ring_load_seq;
-                read_q  <= ring_load_seq;
-            end else begin
-                if (close_fire) begin
-                    close_q <= close_q + 1'b1;
-                end
-                if (rd_finish) begin
-                    read_q <= read_q + 1'b1;
-                end
-            end
-
-            if (ring_load) begin
-                fill_q <= {FILL_W{1'b0}};
-            end else if (close_fire && !rd_finish) begin
-                fill_q <= fill_q + 1'b1;
-            end else if (rd_finish && !close_fire) begin
-                fill_q <= fill_q - 1'b1;
-            end
-
-            // Closes each store has not yet reported
-            for (b = 0; b < BANKS; b = b + 1) begin
-                if (close_fire && !close_valid[b]) begin
-                    unreported_q[b] <= unreported_q[b] + 1'b1;
-                end else if (close_valid[b] && !close_fire) begin
-                    unreported_q[b] <= unreported_q[b] - 1'b1;
-                end
+            end else if (close_fire) begin
+                close_q <= close_q + 1'b1;
             end
         end
     end
 
     // ------------------------------------------------------------------------
-    // Read commands and descriptors
+    // Read pointer, read commands and descriptors
     // ------------------------------------------------------------------------
-    // Bucket P has closed in a store once that store has fewer unreported
-    // closes than there are closed, unread buckets.
-    assign rd_issue = !rd_busy_q && !ring_empty && (&bank_closed) && desc_sent_q && desc_ready &&
-                      (&rd_cmd_ready);
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            rd_busy_q       <= 1'b0;
-            rd_count_seen_q <= {BANKS{1'b0}};
-            rd_done_q       <= {BANKS{1'b0}};
-            rd_count_q      <= {BANKS * COUNT_W{1'b0}};
-            rd_lost_q       <= {BANKS{1'b0}};
-            rd_seq_q        <= {AHS_SEQ_W{1'b0}};
-            rd_base_q       <= {AHS_SEQ_W{1'b0}};
-            rd_bucket_q     <= {AHS_SEQ_W{1'b0}};
-            rd_epoch_q      <= {AHS_EPOCH_W{1'b0}};
-            rd_skip_q       <= {SKIP_W{1'b0}};
-            skip_pending_q  <= {SKIP_W{1'b0}};
-            desc_sent_q     <= 1'b1;
-        end else begin
-            rd_bucket_q <= rd_seq_q - rd_base_q;
-
-            if (rd_issue) begin
-                rd_busy_q       <= 1'b1;
-                rd_count_seen_q <= {BANKS{1'b0}};
-                rd_done_q       <= {BANKS{1'b0}};
-                rd_seq_q        <= read_q;
-                rd_base_q       <= head_match ? fifo_head[AHS_SEQ_W-1:0] : current_base_q;
-                rd_epoch_q      <= head_match ? fifo_head[ENTRY_W-1:AHS_SEQ_W] : current_epoch_q;
-                rd_skip_q       <= skip_pending_q;
-                skip_pending_q  <= {SKIP_W{1'b0}};
-                desc_sent_q     <= 1'b0;
-            end else begin
-                if (rd_finish) begin
-                    rd_busy_q <= 1'b0;
-                end
-
-                for (b = 0; b < BANKS; b = b + 1) begin
-                    if (rd_busy_q && rd_count_valid[b] && !rd_count_seen_q[b]) begin
-                        rd_count_seen_q[b]             <= 1'b1;
-                        rd_count_q[b*COUNT_W+:COUNT_W] <= rd_count[b*COUNT_W+:COUNT_W];
-                        rd_lost_q[b]                   <= rd_lost[b];
-                    end
-                    if (rd_busy_q && rd_done[b]) begin
-                        rd_done_q[b] <= 1'b1;
-                    end
-                end
-
-                if (desc_valid && desc_ready) begin
-                    desc_sent_q <= 1'b1;
-                end
-
-                // Skipped buckets are reported in the next descriptor
-                if (skip_commit) begin
-                    skip_pending_q <= skip_sum[SKIP_W] ? {SKIP_W{1'b1}} : skip_sum[SKIP_W-1:0];
-                end
-            end
-        end
-    end
-
-    assign rd_cmd_valid = rd_issue;
-    assign rd_cmd_seq   = read_q;
-
-    assign desc_valid   = !desc_sent_q && (&rd_count_seen_q);
-    assign desc_seq     = rd_seq_q;
-    assign desc_bucket  = rd_bucket_q;
-    assign desc_epoch   = rd_epoch_q;
-    assign desc_skipped = rd_skip_q;
-    assign desc_count   = rd_count_q;
-    assign desc_lost    = |rd_lost_q;
+    ahs_seq_read #(
+        .BANKS  (BANKS),
+        .BUCKETS(BUCKETS)
+    ) u_read (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .close_fire    (close_fire),
+        .ring_load     (ring_load),
+        .ring_load_seq (ring_load_seq),
+        .skip_commit   (skip_commit),
+        .skip_count    (skip_lead_q),
+        .read_seq      (read_seq),
+        .window_end    (window_end),
+        .ring_full     (ring_full),
+        .ring_empty    (ring_empty),
+        .read_busy     (read_busy),
+        .slice_base    (slice_base),
+        .slice_epoch   (slice_epoch),
+        .slice_issue   (rd_issue),
+        .close_valid   (close_valid),
+        .rd_cmd_valid  (rd_cmd_valid),
+        .rd_cmd_seq    (rd_cmd_seq),
+        .rd_cmd_ready  (rd_cmd_ready),
+        .rd_count_valid(rd_count_valid),
+        .rd_count      (rd_count),
+        .rd_lost       (rd_lost),
+        .rd_done       (rd_done),
+        .desc_valid    (desc_valid),
+        .desc_seq      (desc_seq),
+        .desc_bucket   (desc_bucket),
+        .desc_epoch    (desc_epoch),
+        .desc_skipped  (desc_skipped),
+        .desc_count    (desc_count),
+        .desc_lost     (desc_lost),
+        .desc_ready    (desc_ready)
+    );
 
     // ------------------------------------------------------------------------
     // Probe results
     // ------------------------------------------------------------------------
     wire probe_clear;
+    genvar g;
 
     assign probe_clear = tok_idle && ((state_q == ST_SKIP_LOAD) || (state_q == ST_FLUSH_PROBE));
 
@@ -581,11 +409,6 @@ module ahs_readout_seq #(
             running_q            <= 1'b0;
             fresh_q              <= 1'b1;
             link_reset_pending_q <= 1'b0;
-            offset_q             <= 32'd0;
-            offset_stale_q       <= 1'b0;
-            jump_seen_q          <= 1'b0;
-            base_q               <= {AHS_SEQ_W{1'b0}};
-            epoch_q              <= {AHS_EPOCH_W{1'b0}};
             tok_request_q        <= 1'b0;
             tok_kind_q           <= AHS_TOK_LOAD;
             tok_seq_q            <= {AHS_SEQ_W{1'b0}};
@@ -606,20 +429,15 @@ module ahs_readout_seq #(
             skip_target_q        <= {AHS_SEQ_W{1'b0}};
             skip_lead_q          <= {AHS_SEQ_W{1'b0}};
         end else begin
-            release_q      <= discard;
+            release_q      <= 1'b0;
             release_cool_q <= release_q;
 
             if (request_fire) begin
                 tok_request_q <= 1'b0;
             end
 
-            if (tick_jump) begin
-                jump_seen_q <= 1'b1;
-            end
-
             if (link_in_reset) begin
                 link_reset_pending_q <= 1'b1;
-                offset_stale_q       <= 1'b1;
                 if (barrier_active_q) begin
                     barrier_link_reset_q <= 1'b1;
                 end
@@ -652,7 +470,7 @@ module ahs_readout_seq #(
                         barrier_link_reset_q <= 1'b0;
                         state_q              <= barrier_state(mk_cmd[AHS_CMD_W-1:0]);
                         flush_mode_q         <= barrier_flush(mk_cmd[AHS_CMD_W-1:0]);
-                    end else if (ring_full && time_ok && target_ahead_q && !close_cool_q) begin
+                    end else if (ring_full && time_ok && target_ahead && !close_cool_q) begin
                         state_q <= ST_SKIP_WAIT;
                     end
                 end
@@ -664,7 +482,7 @@ module ahs_readout_seq #(
                     if (link_reset_pending_q || barrier_seen || !time_ok) begin
                         state_q <= ST_RUN;
                     end else if (ring_empty) begin
-                        skip_target_q <= target_q;
+                        skip_target_q <= close_target;
                         skip_lead_q   <= target_lead;
                         state_q       <= ST_SKIP_CHECK;
                     end
@@ -780,7 +598,7 @@ module ahs_readout_seq #(
                 end
 
                 ST_FLUSH_EMPTY: begin
-                    if (ring_empty && !rd_busy_q) begin
+                    if (ring_empty && !read_busy) begin
                         state_q <= ST_FLUSH_PROBE;
                     end
                 end
@@ -789,23 +607,16 @@ module ahs_readout_seq #(
                 // the epoch, so a later RUN_START compares against it.
                 ST_EPOCH: begin
                     if (epoch_step) begin
-                        base_q         <= close_q;
-                        epoch_q        <= epoch_next;
-                        offset_q       <= barrier_offset_q;
-                        offset_stale_q <= 1'b0;
-                        fresh_q        <= 1'b0;
-                        settle_q       <= {SETTLE_W{1'b0}};
-                        state_q        <= ST_SETTLE;
+                        fresh_q  <= 1'b0;
+                        settle_q <= {SETTLE_W{1'b0}};
+                        state_q  <= ST_SETTLE;
                     end
                 end
 
                 // Run start
                 ST_ADOPT: begin
-                    offset_q       <= barrier_offset_q;
-                    offset_stale_q <= 1'b0;
-                    jump_seen_q    <= tick_jump;
-                    settle_q       <= {SETTLE_W{1'b0}};
-                    state_q        <= ST_SETTLE;
+                    settle_q <= {SETTLE_W{1'b0}};
+                    state_q  <= ST_SETTLE;
                 end
 
                 // New offset and base reach the close target
@@ -830,10 +641,13 @@ module ahs_readout_seq #(
                 end
 
                 // Broadcasts are settled once the load has gone out and C
-                // has been stable for a cycle
+                // has been stable for a cycle. A barrier that met a
+                // link-domain reset releases nothing, because its markers
+                // were dropped and the heads may already hold the next
+                // command's markers.
                 ST_RELEASE: begin
                     if (tok_idle && !close_cool_q) begin
-                        release_q        <= 1'b1;
+                        release_q        <= !link_cancel;
                         barrier_active_q <= 1'b0;
                         if (barrier_cmd_q == AHS_CMD_RUN_START) begin
                             running_q <= 1'b1;
@@ -876,18 +690,12 @@ module ahs_readout_seq #(
     // ------------------------------------------------------------------------
     // Outputs
     // ------------------------------------------------------------------------
-    assign ref_time       = ref_q;
-    assign time_valid     = time_valid_q;
-    assign seq_base       = base_q;
     assign close_seq      = close_q;
-    assign read_seq       = read_q;
-    assign window_end     = window_end_q;
     assign mk_release     = release_q;
     assign barrier_toggle = toggle_q;
     assign running        = running_q;
     assign flushing       = (state_q >= ST_FLUSH_PROBE) && (state_q <= ST_FLUSH_EMPTY);
     assign barrier_busy   = barrier_active_q;
-    assign epoch          = epoch_q;
 
     // ------------------------------------------------------------------------
     // Barrier dispatch

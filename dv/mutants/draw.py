@@ -27,6 +27,7 @@ TESTS = {
     "ahs_tick_sync.v": "uc1", "ahs_hit_filter.v": "faults", "ahs_ts_ext.v": "corners",
     "ahs_bank_router.v": "unit:store", "ahs_bucket_store.v": "unit:store",
     "ahs_sp_ram.v": "unit:store", "ahs_readout_seq.v": "run_ctrl",
+    "ahs_seq_time.v": "run_ctrl", "ahs_seq_read.v": "run_ctrl",
     "ahs_epoch_fifo.v": "run_ctrl", "ahs_slice_packer.v": "uc1",
     "ahs_ctrl_status.v": "regs", "ahs_sync_bit.v": "reset_sort",
     "ahs_reset_sync.v": "reset_sort",

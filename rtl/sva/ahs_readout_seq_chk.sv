@@ -18,6 +18,11 @@ module ahs_readout_seq_chk #(
     input wire [   LINKS-1:0] mk_valid,
     input wire                mk_release,
     input wire                barrier_toggle,
+    input wire                barrier_busy,
+    input wire                flushing,
+    input wire                ring_empty,
+    input wire                read_busy,
+    input wire                tick_steady,
     input wire                tok_valid,
     input wire [         1:0] tok_kind,
     input wire [        29:0] tok_seq,
@@ -26,24 +31,13 @@ module ahs_readout_seq_chk #(
     input wire [BANKS*30-1:0] close_seq_in,
     input wire                rd_cmd_valid,
     input wire [        29:0] rd_cmd_seq,
-    input wire [   BANKS-1:0] rd_cmd_ready,
-    input wire                desc_valid,
-    input wire                desc_ready,
-    input wire [        29:0] desc_seq,
-    input wire [        29:0] desc_bucket,
-    input wire [         7:0] desc_epoch,
-    input wire [        31:0] desc_skipped,
-    input wire [ BANKS*7-1:0] desc_count,
-    input wire                desc_lost,
     input wire                ring_load,
     input wire                skip_commit,
     input wire                flush_count,
     input wire [        29:0] flush_lead,
-    input wire                fifo_push,
     input wire [        31:0] tick,
     input wire                follow_on,
-    input wire [        29:0] close_target,
-    input wire                fifo_full
+    input wire [        29:0] close_target
 );
 
     localparam [1:0] TOK_CLOSE = 2'd0;
@@ -54,7 +48,6 @@ module ahs_readout_seq_chk #(
     wire              ring_ok = !ring_fill[29] && (ring_fill <= SPAN);
     wire              ring_full = (ring_fill == SPAN);
     wire              close_fire = tok_valid && (tok_kind == TOK_CLOSE);
-    wire              desc_fire = desc_valid && desc_ready;
 
     // ------------------------------------------------------------------------
     // Last close each store has reported
@@ -89,40 +82,23 @@ module ahs_readout_seq_chk #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // ------------------------------------------------------------------------
-    // Descriptor order and skip source
+    // Skip source and barrier toggle
     // ------------------------------------------------------------------------
-    logic        desc_any;
-    logic [29:0] desc_last;
-    logic        jumped;
-    logic        full_seen;
-    logic        skip_pending;
-    logic        skip_in_desc;
-    logic [29:0] desc_lead;
-    logic        desc_next;
-    logic        desc_after;
-    logic        release_q;
-    logic        clear_q;
-    logic        reset_seen_q;
-    logic        toggle_q;
-    logic        toggle_ok;
-    logic        toggle_known;
+    logic full_seen;
+    logic release_q;
+    logic clear_q;
+    logic reset_seen_q;
+    logic toggle_q;
+    logic toggle_ok;
+    logic toggle_known;
 
     // The toggle is crossing state, unknown until its first clear
     assign toggle_ok = !toggle_known || clear_q || xing_clear || (barrier_toggle == toggle_q) ||
         mk_release;
 
-    assign desc_lead = desc_seq - desc_last;
-    assign desc_next = !desc_any || jumped || (desc_lead == 30'd1);
-    assign desc_after = !desc_any || (!desc_lead[29] && (desc_lead != 30'd0));
-
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            desc_any     <= 1'b0;
-            desc_last    <= 30'd0;
-            jumped       <= 1'b0;
             full_seen    <= 1'b0;
-            skip_pending <= 1'b0;
-            skip_in_desc <= 1'b0;
             release_q    <= 1'b0;
             clear_q      <= 1'b1;
             reset_seen_q <= 1'b0;
@@ -138,30 +114,9 @@ module ahs_readout_seq_chk #(
             end
 
             if (ring_load) begin
-                jumped <= 1'b1;
-            end else if (desc_fire) begin
-                jumped <= 1'b0;
-            end
-
-            if (desc_fire) begin
-                desc_any  <= 1'b1;
-                desc_last <= desc_seq;
-            end
-
-            if (ring_load) begin
                 full_seen <= 1'b0;
             end else if (ring_full) begin
                 full_seen <= 1'b1;
-            end
-
-            if (skip_commit) begin
-                skip_pending <= 1'b1;
-            end else if (rd_cmd_valid) begin
-                skip_pending <= 1'b0;
-            end
-
-            if (rd_cmd_valid) begin
-                skip_in_desc <= skip_pending;
             end
         end
     end
@@ -219,58 +174,20 @@ module ahs_readout_seq_chk #(
         flush_count |-> !flush_lead[29] && (flush_lead < SPAN))
     else $error("flush target beyond the ring");
 
-    a_epoch_room :
-    assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full)
-    else $error("epoch start pushed into a full FIFO");
-
     // ------------------------------------------------------------------------
-    // Handshakes
+    // Tokens, reads and skips
     // ------------------------------------------------------------------------
     a_tok_ready :
     assert property (@(posedge clk) disable iff (!rst_n) tok_valid |-> (&tok_ready))
     else $error("token while a router is not ready");
 
-    a_rd_ready :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_cmd_valid |-> (&rd_cmd_ready))
-    else $error("read command while a store is not ready");
-
-    a_rd_is_p :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_cmd_valid |-> (rd_cmd_seq == read_seq))
-    else $error("read command is not for bucket P");
-
     a_rd_closed :
     assert property (@(posedge clk) disable iff (!rst_n) rd_cmd_valid |-> (&read_closed))
     else $error("bucket read before every store reported its close");
 
-    a_desc_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        desc_valid && !desc_ready |=> desc_valid && $stable(
-        desc_seq
-    ) && $stable(
-        desc_bucket
-    ) && $stable(
-        desc_epoch
-    ) && $stable(
-        desc_skipped
-    ) && $stable(
-        desc_count
-    ) && $stable(
-        desc_lost
-    ))
-    else $error("descriptor changed or withdrawn while waiting");
-
-    a_desc_order :
-    assert property (@(posedge clk) disable iff (!rst_n) desc_fire |-> desc_next && desc_after)
-    else $error("descriptor sequence number does not follow the previous one");
-
     a_skip_source :
     assert property (@(posedge clk) disable iff (!rst_n) skip_commit |-> full_seen)
     else $error("skip without a full ring");
-
-    a_skip_reported :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        desc_valid && (desc_skipped != 32'd0) |-> skip_in_desc)
-    else $error("skipped count without a skip");
 
     // ------------------------------------------------------------------------
     // Barriers
@@ -289,6 +206,58 @@ module ahs_readout_seq_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) toggle_ok)
     else $error("barrier toggle without a release");
 
+    // ------------------------------------------------------------------------
+    // Link-domain reset during a barrier or flush
+    // ------------------------------------------------------------------------
+    // The link side drops the markers of a cancelled barrier, so a release
+    // would take the next command's markers from the heads. Once the ring is
+    // read out, the flush and barrier steps left need a probe and a few
+    // cycles, well inside LEAVE_BOUND.
+    localparam LEAVE_W = 9;
+    localparam [LEAVE_W-1:0] LEAVE_BOUND = 9'd256;
+
+    logic               cancel_q;
+    logic               after_reset_q;
+    logic [LEAVE_W-1:0] leave_wait;
+    wire                busy = barrier_busy || flushing;
+    wire                leave_free = ring_empty && !read_busy && (&tok_ready) && tick_steady;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            cancel_q      <= 1'b0;
+            after_reset_q <= 1'b0;
+            leave_wait    <= {LEAVE_W{1'b0}};
+        end else begin
+            if (barrier_busy && link_in_reset) begin
+                cancel_q <= 1'b1;
+            end else if (!barrier_busy) begin
+                cancel_q <= 1'b0;
+            end
+
+            if (link_in_reset) begin
+                after_reset_q <= 1'b1;
+            end else if (!busy) begin
+                after_reset_q <= 1'b0;
+            end
+
+            if (after_reset_q && busy && leave_free && !link_in_reset) begin
+                if (leave_wait != LEAVE_BOUND) begin
+                    leave_wait <= leave_wait + 1'b1;
+                end
+            end else begin
+                leave_wait <= {LEAVE_W{1'b0}};
+            end
+        end
+    end
+
+    a_cancel_no_release :
+    assert property (@(posedge clk) disable iff (!rst_n) mk_release |-> !cancel_q)
+    else $error("markers released for a barrier cancelled by a link-domain reset");
+
+    a_reset_leave :
+    assert property (@(posedge clk) disable iff (!rst_n) leave_wait != LEAVE_BOUND)
+    else $error("barrier or flush still busy after a link-domain reset with the ring read out");
+
 `ifdef FORMAL
     always @(posedge clk) begin
         if (rst_n) begin
@@ -296,18 +265,15 @@ module ahs_readout_seq_chk #(
             assert (!close_fire || (tok_seq == close_seq));
             assert (!ring_load || (ring_fill == 30'd0));
             assert (!flush_count || (!flush_lead[29] && (flush_lead < SPAN)));
-            assert (!fifo_push || !fifo_full);
             assert (!tok_valid || (&tok_ready));
-            assert (!rd_cmd_valid || (&rd_cmd_ready));
-            assert (!rd_cmd_valid || (rd_cmd_seq == read_seq));
             assert (!rd_cmd_valid || (&read_closed));
-            assert (!desc_fire || (desc_next && desc_after));
             assert (!skip_commit || full_seen);
-            assert (!desc_valid || (desc_skipped == 32'd0) || skip_in_desc);
             assert (!mk_release || (&mk_valid) || link_in_reset || reset_seen_q);
             assert (!mk_release || !release_q);
             assert (toggle_ok);
             assert (follow_ok);
+            assert (!mk_release || !cancel_q);
+            assert (leave_wait != LEAVE_BOUND);
         end
     end
 `endif
@@ -328,6 +294,11 @@ bind ahs_readout_seq ahs_readout_seq_chk #(
     .mk_valid      (mk_valid),
     .mk_release    (mk_release),
     .barrier_toggle(barrier_toggle),
+    .barrier_busy  (barrier_busy),
+    .flushing      (flushing),
+    .ring_empty    (ring_empty),
+    .read_busy     (read_busy),
+    .tick_steady   (tick_steady),
     .tok_valid     (tok_valid),
     .tok_kind      (tok_kind),
     .tok_seq       (tok_seq),
@@ -336,22 +307,11 @@ bind ahs_readout_seq ahs_readout_seq_chk #(
     .close_seq_in  (close_seq_in),
     .rd_cmd_valid  (rd_cmd_valid),
     .rd_cmd_seq    (rd_cmd_seq),
-    .rd_cmd_ready  (rd_cmd_ready),
-    .desc_valid    (desc_valid),
-    .desc_ready    (desc_ready),
-    .desc_seq      (desc_seq),
-    .desc_bucket   (desc_bucket),
-    .desc_epoch    (desc_epoch),
-    .desc_skipped  (desc_skipped),
-    .desc_count    (desc_count),
-    .desc_lost     (desc_lost),
     .ring_load     (ring_load),
     .skip_commit   (skip_commit),
     .flush_count   (flush_count),
     .flush_lead    (flush_lead),
-    .fifo_push     (epoch_push),
     .tick          (tick),
     .follow_on     (follow_on),
-    .close_target  (target_q),
-    .fifo_full     (fifo_full)
+    .close_target  (close_target)
 );
