@@ -44,11 +44,11 @@ pnr_run = mkdir -p $(1) && cd $(1) && env -u MAKEFLAGS -u MAKEOVERRIDES -u MAKEL
           OPENROAD_EXE=$$(command -v $(LAYOUT)) > $(abspath $(3)) 2>&1
 
 # ----------------------------------------------------------------------------
-# Equivalence of a netlist with the RTL: $(call eqcheck_run,DIR,REFERENCE,NETLIST,HINTS,LOG)
+# Equivalence of a netlist with the RTL: $(call equiv_run,DIR,REFERENCE,NETLIST,HINTS,LOG)
 # ----------------------------------------------------------------------------
 # The checker refuses inputs in its own folder and paths through links, so
 # the inputs are copied one folder below DIR.
-eqcheck_run = rm -rf $(1) && mkdir -p $(1)/in && \
+equiv_run = rm -rf $(1) && mkdir -p $(1)/in && \
               cp $(2) $(2).boxes $(3) $(1)/in/ && cp -r $(4) $(1)/in/hints && \
               sed -e 's|@REFERENCE@|in/$(notdir $(2))|g' -e 's|@NETLIST@|in/$(notdir $(3))|g' \
                   -e 's|@LIB_DIR@|$(FLOW_HOME)/platforms/asap7/lib/NLDM|g' \
