@@ -85,6 +85,7 @@ module ahs_axis_sink #(
     if (axis_stall) tready = 1'b0;
     else if (axis_ready_prob >= 1.0) tready = 1'b1;
     else tready = (rnd_real() < axis_ready_prob);
+    if (!tready) axis_low_at.push_back($time);
   end
 
   // ==========================================================================

@@ -176,6 +176,11 @@ module ahs_link_bfm #(
         fr.kind   = FK_CODE;
         fr.parsed = hits_before(pos, n);
       end
+      FAULT_SYM_RUN: begin
+        for (int i = 1; i <= 16 && i < len; i++) tx_bytes[tx_bytes.size() - len + i][9] = 1'b1;
+        fr.kind   = FK_CODE_LOL;
+        fr.parsed = 0;
+      end
       FAULT_LOL: begin
         pos = 1 + rnd_upto(len - 4);
         for (int i = 0; i < 4; i++) tx_bytes[tx_bytes.size() - (5 + 4 * n) + pos + i][9] = 1'b1;

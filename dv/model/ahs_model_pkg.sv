@@ -10,12 +10,37 @@ package ahs_model_pkg;
   // Link ticks from a frame's last byte to the window check of its hits. The
   // classification of a hit may use any pointer value seen in that span.
   localparam int DT_TICKS     = 150;
+  // Link ticks from the start of a sort clock stop to the sort domain seeing
+  // the jump of F it causes
+  localparam int JUMP_SEEN    = 8;
   // Buckets by which the read pointer may trail the close target with no
   // backpressure
   localparam int LAG_BUCKETS  = 8;
-  // Link ticks around a reset in which any outcome is allowed
-  localparam int RESET_BEFORE = 200;
-  localparam int RESET_AFTER  = 600;
+
+  // Outcome bounds near a reset, in link clock edges from the pin change
+  localparam int LINK_RESET_KEPT      = 64;    // last byte at -64 or earlier is never lost
+  localparam int LINK_RESET_QUIET     = 256;   // clocks without a pending command before it
+  localparam int SORT_RESET_KEPT      = 2;     // last byte at +2 or earlier: kept or lost with the ring
+  localparam int SORT_RESET_EITHER    = 3;     // last byte at +3: also fifo overflow
+  localparam int RESYNC_OVERFLOW      = 8;     // comma at +8 or earlier after the rise: fifo overflow
+  localparam int RESYNC_NORMAL        = 15;    // comma at +15 or later: normal
+
+  // Crossing FIFO behind a waiting barrier, in entries and link edges. After
+  // the release every link's backlog passes the routers, which can take
+  // longer than the link needs to send one more full FIFO.
+  localparam int FIFO_COMMITTED       = 48;
+  localparam int RELEASE_DRAIN        = 512;
+
+  // Frame against a chain stopped at a marker
+  localparam int ST_NONE              = 0;
+  localparam int ST_EITHER            = 1;
+
+  // Frame against the first sort-domain reset it meets
+  localparam int SR_NONE              = 0;
+  localparam int SR_KEPT              = 1;
+  localparam int SR_KEPT_OR_OVERFLOW  = 2;
+  localparam int SR_OVERFLOW          = 3;
+  localparam int SR_NORMAL_OR_OVERFLOW = 4;
 
   // Link counter indices used by the model
   localparam int AHS_STAT_JUMP_I = 5;
@@ -39,7 +64,9 @@ package ahs_model_pkg;
   bit [OC_N-1:0] hit_set[];         // possible outcomes, per hit_log index
   int            hit_bucket[];      // epoch-relative bucket B
   int            hit_place[];       // epoch the hit is placed in
+  int            hit_bucket_alt[];  // second bucket the unwrap allows, or B
   bit            hit_predicted[];   // taken part in a forwarded frame
+  int            hit_sort_reset[];  // sort-domain reset that decides the hit, or -1
 
   // Link counters 0..8: low and high bound per link
   longint        link_lo[16][9];
@@ -67,17 +94,21 @@ package ahs_model_pkg;
     return link_edge_at(t);
   endfunction
 
-  function automatic int unwrap(input bit [10:0] ts, input longint r);
+  // Reference time is kept unwrapped here, so it can pass 2^32
+  function automatic longint unwrap(input bit [10:0] ts, input longint r);
     bit [10:0] d;
     d = ts - r[10:0];
-    if (d <= 11'd16) return int'(r + d);
-    return int'(r + d - 2048);
+    if (d <= 11'd16) return r + d;
+    return r + d - 2048;
   endfunction
 
   // Floor division by 4 of a signed value
   function automatic int bucket_of(input longint t);
     return int'(t >>> 2);
   endfunction
+
+  // Bucket number B as the header carries it
+  localparam int B_MASK = 32'h3FFF_FFFF;
 
   // Close target in bucket units of epoch e at link edge n
   function automatic int close_target(input int e, input longint n);
@@ -122,39 +153,226 @@ package ahs_model_pkg;
     e_before = 0;
     e_after  = 0;
     for (int e = epoch_start.size() - 1; e >= 0; e--) begin
-      if (e == 0 || epoch_start[e] + 2 <= ce) begin
+      if (e == 0 || epoch_begin[e] + 2 <= ce) begin
         e_after = e;
         break;
       end
     end
     e_before = e_after;
     for (int e = epoch_start.size() - 1; e > 0; e--) begin
-      if (epoch_known[e] && epoch_start[e] + 1 == ce) begin
+      if (epoch_known[e] && epoch_begin[e] + 1 == ce) begin
         e_after = e;
         break;
       end
     end
   endfunction
 
-  // Is edge n near a reset of the given list (ps)
-  function automatic bit near_reset(input longint n, input longint on_t[$], input longint off_t[$]);
-    foreach (on_t[i]) begin
-      if (n >= edge_of(on_t[i]) - RESET_BEFORE && n <= edge_of(off_t[i]) + RESET_AFTER) return 1'b1;
+  // A disabled link is held in HUNT and counts nothing
+  function automatic bit link_enabled(input int l, input longint n);
+    bit on;
+    on = 1'b1;
+    foreach (enable_at[i]) begin
+      if (enable_at[i] > link_edge_time(n)) break;
+      on = enable_mask[i][l];
     end
-    return 1'b0;
+    return on;
   endfunction
 
-  function automatic bit before_reset(input longint n, input longint on_t[$]);
-    foreach (on_t[i]) begin
-      if (n < edge_of(on_t[i])) return 1'b1;
+  // ==========================================================================
+  // Resets
+  // ==========================================================================
+  // First link-domain reset that falls during or after a frame, or -1
+  function automatic int link_reset_of(input frame_rec_t fr);
+    foreach (link_reset_on[i]) begin
+      if (edge_of(link_reset_on[i]) >= fr.comma_edge - 1) return i;
     end
-    return 1'b0;
+    return -1;
+  endfunction
+
+  // The path from the receivers to the routers is bounded only when the
+  // output took every beat since the run started and no command was pending
+  // shortly before the reset.
+  function automatic bit link_reset_calm(input int i, output longint run_edge);
+    longint fall;
+    fall     = edge_of(link_reset_on[i]);
+    run_edge = 0;
+    foreach (cmd_log[c]) begin
+      if (cmd_log[c].at_edge > fall) break;
+      if (cmd_log[c].code == 1) run_edge = cmd_log[c].at_edge;
+    end
+    foreach (axis_low_at[a]) begin
+      if (axis_low_at[a] > link_reset_on[i]) break;
+      if (axis_low_at[a] >= link_edge_time(run_edge)) return 1'b0;
+    end
+    foreach (cmd_busy_from[b]) begin
+      if (cmd_busy_from[b] > fall) break;
+      if (b >= cmd_busy_to.size() || cmd_busy_to[b] > fall - LINK_RESET_QUIET) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Outcomes of a committed frame before a link-domain reset
+  function automatic bit [OC_N-1:0] link_reset_outcomes(input frame_rec_t fr, input int i,
+                                                        input bit [OC_N-1:0] s);
+    longint fall;
+    longint run_edge;
+    fall = edge_of(link_reset_on[i]);
+    if (fr.last_edge > fall - LINK_RESET_KEPT + 1) return s | (1 << OC_VANISH);
+    if (!link_reset_calm(i, run_edge) && fr.comma_edge > run_edge) return s | (1 << OC_VANISH);
+    return s;
+  endfunction
+
+  // Fate of a frame at the first sort-domain reset it meets. Edges after the
+  // reset count from the later pin to rise when both resets are seen
+  // together.
+  function automatic int sort_reset_fate(input frame_rec_t fr, output int idx);
+    longint fall;
+    longint rise;
+    idx = -1;
+    foreach (sort_reset_on[i]) begin
+      rise = edge_of(sort_reset_off[i]);
+      foreach (link_reset_on[j]) begin
+        if (j < link_reset_off.size() && link_reset_on[j] < sort_reset_off[i] + SORT_PERIOD &&
+            link_reset_off[j] + SORT_PERIOD > sort_reset_on[i] && edge_of(link_reset_off[j]) > rise)
+          rise = edge_of(link_reset_off[j]);
+      end
+      if (fr.comma_edge >= rise + RESYNC_NORMAL) continue;
+      fall = edge_of(sort_reset_on[i]);
+      idx  = i;
+      if (fr.last_edge <= fall + SORT_RESET_KEPT) return SR_KEPT;
+      if (fr.last_edge <= fall + SORT_RESET_EITHER) return SR_KEPT_OR_OVERFLOW;
+      if (fr.comma_edge <= rise + RESYNC_OVERFLOW) return SR_OVERFLOW;
+      return SR_NORMAL_OR_OVERFLOW;
+    end
+    return SR_NONE;
+  endfunction
+
+  // While a barrier waits, the chain of every link stays stopped at its
+  // marker and the FIFO fills with the frames after it. A frame always fits
+  // while at most 48 entries, the marker included, are committed ahead of
+  // it, and beyond that it can end as fifo overflow. fill counts the entries
+  // that may be committed behind the marker of command stop_cmd.
+  function automatic int stall_fate(input frame_rec_t fr, inout int stop_cmd, inout int fill);
+    int     c;
+    int     bi;
+    longint k;
+    longint release_edge;
+    bit     fits;
+
+    c = -1;
+    foreach (cmd_log[i]) begin
+      if (cmd_log[i].at_edge + 1 > fr.comma_edge) break;
+      c = i;
+    end
+    if (c < 0) return ST_NONE;
+    k  = cmd_log[c].at_edge;
+    bi = -1;
+    foreach (cmd_busy_from[i]) begin
+      if (cmd_busy_from[i] >= k && cmd_busy_from[i] <= k + 3) bi = i;
+    end
+    if (bi < 0) return ST_NONE;
+    release_edge = (bi < cmd_busy_to.size()) ? cmd_busy_to[bi] : 64'h3FFF_FFFF_FFFF_FFFF;
+    if (fr.comma_edge > release_edge + RELEASE_DRAIN) return ST_NONE;
+    if (stop_cmd != c) begin
+      stop_cmd = c;
+      fill     = 0;
+    end
+
+    fits = (fill + 1 <= FIFO_COMMITTED);
+    if (fits && fr.comma_edge > release_edge) return ST_NONE;
+    fill += fr.nhits;
+    return fits ? ST_NONE : ST_EITHER;
+  endfunction
+
+  // A stored hit survives a sort-domain reset only in a slice already sent,
+  // and a drop only if a trailer sent before the reset can have carried it.
+  function automatic bit [OC_N-1:0] sort_reset_outcomes(input int hi, input bit [OC_N-1:0] s);
+    longint        fall;
+    longint        dropped;
+    bit [OC_N-1:0] kept;
+    bit [OC_N-1:0] drops;
+    bit            sent;
+    bit            carried;
+    fall    = sort_reset_on[hit_sort_reset[hi]];
+    dropped = link_edge_time(frame_log[hit_log[hi].frame].last_edge);
+    kept    = s & ((1 << OC_ABSENT) | (1 << OC_VANISH));
+    drops   = s & ~((1 << OC_STORED) | (1 << OC_ABSENT) | (1 << OC_VANISH));
+    if (s[OC_STORED]) begin
+      sent = 1'b0;
+      foreach (slice_log[i]) begin
+        if (slice_log[i].t_trailer >= fall) break;
+        if (slice_log[i].epoch_true == hit_place[hi] && (slice_log[i].b == (hit_bucket[hi] & B_MASK) ||
+                                                          slice_log[i].b == (hit_bucket_alt[hi] & B_MASK)))
+          sent = 1'b1;
+      end
+      kept |= sent ? (1 << OC_STORED) : (1 << OC_VANISH);
+    end
+    if (drops != 0) begin
+      carried = 1'b0;
+      foreach (slice_log[i]) begin
+        if (slice_log[i].t_trailer > dropped && slice_log[i].t_trailer < fall) carried = 1'b1;
+      end
+      kept |= (1 << OC_VANISH);
+      if (carried) kept |= drops;
+    end
+    return kept;
+  endfunction
+
+  // A hit held at a stalled router input meets its router late, so it can be
+  // dropped as late instead of stored. A link-domain reset during the stall
+  // can also find it still in the crossing FIFO or make its frame overflow.
+  function automatic bit [OC_N-1:0] held_outcomes(input frame_rec_t fr, input bit [OC_N-1:0] s);
+    bit [OC_N-1:0] held;
+    held = s;
+    foreach (hold_on[i]) begin
+      if (!hold_banks[i][fr.link % cfg_banks]) continue;
+      if (fr.last_edge < edge_of(hold_on[i]) - DT_TICKS) continue;
+      if (i < hold_off.size() && fr.last_edge > edge_of(hold_off[i])) continue;
+      if (s[OC_STORED]) held |= (1 << OC_LATE);
+      foreach (link_reset_on[r]) begin
+        if (link_reset_on[r] >= hold_on[i] && (i >= hold_off.size() || link_reset_on[r] <= hold_off[i]) &&
+            fr.last_edge <= edge_of(link_reset_on[r]))
+          held |= (1 << OC_VANISH) | (1 << OC_ABSENT);
+      end
+    end
+    return held;
+  endfunction
+
+  // From a jump of the time base seen by the sort domain until the next
+  // RUN_START, every hit is late. A hit of a frame that ended shortly before
+  // the jump can meet it.
+  function automatic bit [OC_N-1:0] jump_outcomes(input frame_rec_t fr, input bit [OC_N-1:0] s);
+    longint jump;
+    longint restart;
+    foreach (time_jump_at[i]) begin
+      jump  = edge_of(time_jump_at[i]);
+      restart = -1;
+      foreach (cmd_log[c]) begin
+        if (cmd_log[c].code == 1 && cmd_log[c].at_edge > jump) begin
+          restart = cmd_log[c].at_edge;
+          break;
+        end
+      end
+      if (fr.last_edge < jump - DT_TICKS || (restart >= 0 && fr.comma_edge > restart)) continue;
+      if (fr.last_edge <= jump + JUMP_SEEN) return s | (1 << OC_LATE);
+      return (1 << OC_LATE);
+    end
+    return s;
   endfunction
 
   // ==========================================================================
   // Pointer bounds from the output under backpressure
   // ==========================================================================
   int base_of[int];     // Q - B per true epoch, from the slices
+
+  // A sort-domain reset restarts the sequence numbers, so a READ_SEQ value
+  // bounds only times on the same side of every such reset
+  function automatic bit same_sort_span(input longint t1, input longint t2);
+    foreach (sort_reset_on[i]) begin
+      if ((sort_reset_on[i] > t1) != (sort_reset_on[i] > t2)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   // 1 + B of the newest slice of epoch e whose trailer was accepted before t
   function automatic int read_low(input int e, input longint t);
@@ -169,6 +387,7 @@ package ahs_model_pkg;
     if (base_of.exists(e)) begin
       foreach (read_seq_obs[i]) begin
         if (read_seq_obs[i].t >= t) break;
+        if (!same_sort_span(read_seq_obs[i].t, t)) continue;
         if (read_seq_obs[i].value - base_of[e] > best) best = read_seq_obs[i].value - base_of[e];
       end
     end
@@ -181,6 +400,7 @@ package ahs_model_pkg;
     if (base_of.exists(e)) begin
       for (int i = read_seq_obs.size() - 1; i >= 0; i--) begin
         if (read_seq_obs[i].t <= t) break;
+        if (!same_sort_span(read_seq_obs[i].t, t)) continue;
         if (read_seq_obs[i].value - base_of[e] < best) best = read_seq_obs[i].value - base_of[e];
       end
     end
@@ -190,23 +410,68 @@ package ahs_model_pkg;
   // ==========================================================================
   // Sort-domain classification of one forwarded hit
   // ==========================================================================
-  function automatic bit [OC_N-1:0] classify(input int hi, input frame_rec_t fr, input int pe,
-                                             output int b);
-    hit_rec_t      h;
-    bit [16:0]     m;
-    longint        r_last;
-    int            t_lo;
-    int            t_hi;
-    int            x;
+  // Window outcomes of a hit extended to t and checked at an epoch-relative R
+  // from r_from to r_to. The late bound of section 8.1 counts from the last
+  // byte at r_last, and a hit checked after r_last + 32 can also meet the
+  // close of its bucket.
+  function automatic bit [OC_N-1:0] window(input int pe, input longint t, input longint r_last,
+                                           input longint r_from, input longint r_to, input bit delayed);
+    longint        x;
     bit [OC_N-1:0] s;
+    int            b;
     longint        t_first;
     longint        t_late;
     int            p_lo;
     int            p_hi;
     int            ct_late;
 
-    h = hit_log[hi];
-    b = 0;
+    b = bucket_of(t);
+    if (b < 0) return (1 << OC_LATE);
+
+    s = '0;
+    if (!cfg_backpressure) begin
+      x = 4 * longint'(b + 1) + cfg_lateness;
+      if (r_from >= x + 1) return (1 << OC_LATE);
+      if (r_last > x - 33 || (delayed && r_to >= x)) s |= (1 << OC_LATE);
+      s |= (1 << OC_STORED);
+      if (b >= close_target(pe, epoch_start[pe] + r_to) - LAG_BUCKETS + cfg_buckets)
+        s |= (1 << OC_EARLY);
+      return s;
+    end
+
+    // Backpressure: bounds from what left the block
+    t_first = link_edge_time(epoch_start[pe] + r_from);
+    t_late  = link_edge_time(epoch_start[pe] + r_to);
+    p_lo    = read_low(pe, t_first);
+    p_hi    = read_high(pe, t_late);
+    ct_late = close_target(pe, epoch_start[pe] + r_to);
+    if (b < p_lo) return (1 << OC_LATE);
+    if (b <= ct_late) s |= (1 << OC_LATE);
+    if (b >= p_hi + cfg_buckets) return s | (1 << OC_EARLY);
+    if (b >= p_lo + cfg_buckets - 1) s |= (1 << OC_EARLY);
+    s |= (1 << OC_STORED);
+    return s;
+  endfunction
+
+  // Outcomes of one hit placed in epoch pe, with its bucket b. When R can
+  // pass the unwrap edge of the timestamp between the last byte and the
+  // check, as for a hit recorded two epochs back, the extended time is one
+  // of two values 2048 ticks apart, and b_alt is the other bucket that can
+  // be stored.
+  function automatic bit [OC_N-1:0] classify(input int hi, input frame_rec_t fr, input int pe,
+                                             output int b, output int b_alt);
+    hit_rec_t      h;
+    bit [16:0]     m;
+    longint        r_last;
+    longint        r_edge;
+    longint        t_lo;
+    longint        t_hi;
+    bit [OC_N-1:0] s_lo;
+    bit [OC_N-1:0] s_hi;
+
+    h     = hit_log[hi];
+    b     = 0;
+    b_alt = 0;
     for (int e = 0; e < 16; e++) begin
       m = cfg_mask[h.link][e];
       if (m[16] && m[15:8] == h.column && m[7:0] == h.row) return (1 << OC_MASKED);
@@ -220,32 +485,17 @@ package ahs_model_pkg;
     t_lo   = unwrap(h.ts, r_last);
     t_hi   = unwrap(h.ts, r_last + DT_TICKS);
     b      = bucket_of(t_lo);
-    if (t_lo != t_hi) return (1 << OC_LATE) | (1 << OC_EARLY) | (1 << OC_STORED);
-    if (b < 0) return (1 << OC_LATE);
+    b_alt  = b;
+    if (t_lo == t_hi) return window(pe, t_lo, r_last, r_last, r_last + DT_TICKS, 1'b0);
 
-    s = '0;
-    if (!cfg_backpressure) begin
-      x = 4 * (b + 1) + cfg_lateness;
-      if (r_last >= x + 1) return (1 << OC_LATE);
-      if (r_last > x - 33) s |= (1 << OC_LATE);
-      s |= (1 << OC_STORED);
-      if (b >= close_target(pe, fr.last_edge + DT_TICKS) - LAG_BUCKETS + cfg_buckets)
-        s |= (1 << OC_EARLY);
-      return s;
-    end
-
-    // Backpressure: bounds from what left the block
-    t_first = link_edge_time(fr.last_edge);
-    t_late  = link_edge_time(fr.last_edge + DT_TICKS);
-    p_lo    = read_low(pe, t_first);
-    p_hi    = read_high(pe, t_late);
-    ct_late = close_target(pe, fr.last_edge + DT_TICKS);
-    if (b < p_lo) return (1 << OC_LATE);
-    if (b <= ct_late) s |= (1 << OC_LATE);
-    if (b >= p_hi + cfg_buckets) return s | (1 << OC_EARLY);
-    if (b >= p_lo + cfg_buckets - 1) s |= (1 << OC_EARLY);
-    s |= (1 << OC_STORED);
-    return s;
+    // Unwrap edge: from R = t_hi - 16 on, the hit extends to t_hi
+    r_edge = t_hi - 16;
+    s_lo   = window(pe, t_lo, r_last, r_last, r_edge - 1, 1'b1);
+    s_hi   = window(pe, t_hi, r_last, r_edge, r_last + DT_TICKS, 1'b1);
+    if (!s_lo[OC_STORED]) b = bucket_of(t_hi);
+    if (s_hi[OC_STORED]) b_alt = bucket_of(t_hi);
+    else b_alt = b;
+    return s_lo | s_hi;
   endfunction
 
   // ==========================================================================
@@ -270,20 +520,33 @@ package ahs_model_pkg;
     bit [OC_N-1:0] s_after;
     int            b;
     int            b_after;
+    int            b_alt;
+    int            b_alt_after;
     int            hi;
     longint        keys[$];
     int            nh;
+    int            fate;
+    int            sr;
+    int            lr;
+    bit            cleared[16];
+    int            stop_cmd[16];
+    int            fill[16];
+    int            stall;
 
     nh = hit_log.size();
     hit_set       = new[nh];
     hit_bucket    = new[nh];
     hit_place     = new[nh];
+    hit_bucket_alt = new[nh];
     hit_predicted = new[nh];
+    hit_sort_reset = new[nh];
     for (int i = 0; i < nh; i++) begin
       hit_set[i]       = (1 << OC_ABSENT);
       hit_bucket[i]    = 0;
       hit_place[i]     = hit_log[i].epoch;
+      hit_bucket_alt[i] = 0;
       hit_predicted[i] = 1'b0;
+      hit_sort_reset[i] = -1;
     end
     for (int i = 0; i < 16; i++) begin
       state[i]      = LK_HUNT;
@@ -291,6 +554,9 @@ package ahs_model_pkg;
       bad_run[i]    = 0;
       expect_cnt[i] = 0;
       lr_seen[i]    = 0;
+      cleared[i]    = 1'b0;
+      stop_cmd[i]   = -1;
+      fill[i]       = 0;
       link_known[i] = !cfg_wild_links[i];
       for (int c = 0; c < 9; c++) begin
         link_lo[i][c] = 0;
@@ -311,9 +577,25 @@ package ahs_model_pkg;
       fr = frame_log[fi];
       l  = fr.link;
 
+      // Statistics clear while idle
+      if (!cleared[l] && stat_clear_at[l] > 0 && link_edge_time(fr.comma_edge) > stat_clear_at[l]) begin
+        cleared[l] = 1'b1;
+        for (int c = 0; c < 9; c++) begin
+          link_lo[l][c] = 0;
+          link_hi[l][c] = 0;
+        end
+      end
+
+      if (!link_enabled(l, fr.comma_edge)) begin
+        state[l]    = LK_HUNT;
+        good_run[l] = 0;
+        bad_run[l]  = 0;
+        continue;
+      end
+
       // Link-domain reset: back to HUNT, counters cleared
       unknown = 1'b0;
-      while (lr_seen[l] < link_reset_on.size() && edge_of(link_reset_on[lr_seen[l]]) <= fr.last_edge + 2) begin
+      while (lr_seen[l] < link_reset_on.size() && edge_of(link_reset_on[lr_seen[l]]) <= fr.last_edge) begin
         if (edge_of(link_reset_on[lr_seen[l]]) >= fr.comma_edge - 1) unknown = 1'b1;
         state[l]      = LK_HUNT;
         good_run[l]   = 0;
@@ -366,65 +648,63 @@ package ahs_model_pkg;
         end
       end
 
-      // Run input and link-domain counts
-      ri = run_input(fr.comma_edge);
-      if (unknown || near_reset(fr.last_edge, sort_reset_on, sort_reset_off)) begin
-        // outcome may turn into fifo overflow
-        if (ri != 0) begin
-          link_hi[l][0] += fr.parsed;
-          link_hi[l][4] += fr.parsed;
-        end
-      end
+      // Run input and link-domain counts; a good frame can become fifo
+      // overflow at a sort-domain reset
+      ri   = run_input(fr.comma_edge);
+      fate = sort_reset_fate(fr, sr);
+      stall = ST_NONE;
+      if (outcome == OUT_GOOD && ri != 0 && fate != SR_OVERFLOW)
+        stall = stall_fate(fr, stop_cmd[l], fill[l]);
       if (ri != 0) begin
         if (ri == 1 && !unknown) link_lo[l][0] += fr.parsed;
         link_hi[l][0] += fr.parsed;
         if (outcome != OUT_GOOD) begin
           if (ri == 1 && !unknown) link_lo[l][outcome] += fr.parsed;
           link_hi[l][outcome] += fr.parsed;
+        end else if (fate != SR_NONE && fate != SR_KEPT) begin
+          link_hi[l][4] += fr.parsed;
+          if (fate == SR_OVERFLOW && ri == 1 && !unknown) link_lo[l][4] += fr.parsed;
+        end else if (stall == ST_EITHER) begin
+          link_hi[l][4] += fr.parsed;
         end
       end
       if (unknown) link_known[l] = 1'b0;
 
-      // Forwarded hits
-      if (unknown) begin
-        for (int j = 0; j < fr.nhits; j++) begin
-          hi = frame_hits[fr.first_hit + j];
-          hit_predicted[hi] = 1'b1;
-          s = classify(hi, fr, fr.epoch, b);
-          hit_set[hi] = SET_ANY;
-          hit_place[hi] = fr.epoch;
-          hit_bucket[hi] = b;
-        end
-        continue;
-      end
-      if (outcome != OUT_GOOD || ri == 0) continue;
+      // Forwarded hits; a frame still open at a link-domain reset is never
+      // committed
+      if (outcome != OUT_GOOD || ri == 0 || fate == SR_OVERFLOW) continue;
+      lr = link_reset_of(fr);
+      if (lr >= 0 && fr.last_edge >= edge_of(link_reset_on[lr])) continue;
       frame_epoch(fr.comma_edge, e_before, e_after);
       for (int j = 0; j < fr.nhits; j++) begin
         hi = frame_hits[fr.first_hit + j];
         hit_predicted[hi] = 1'b1;
-        // Epoch bit against the expected one, on each side of a boundary
+        // Epoch bit against the expected one, on each side of a boundary. A
+        // hit of another epoch with the same bit is placed against the
+        // present time like any other.
         if (fr.epoch_bit != epoch_bit_of[e_before]) s = (1 << OC_LATE);
-        else if (fr.epoch != e_before) s = SET_ANY;
-        else s = classify(hi, fr, e_before, b);
-        hit_place[hi]  = e_before;
-        hit_bucket[hi] = b;
+        else s = classify(hi, fr, e_before, b, b_alt);
+        hit_place[hi]      = e_before;
+        hit_bucket[hi]     = b;
+        hit_bucket_alt[hi] = b_alt;
         if (e_after != e_before) begin
           if (fr.epoch_bit != epoch_bit_of[e_after]) s_after = (1 << OC_LATE);
-          else if (fr.epoch != e_after) s_after = SET_ANY;
           else begin
-            s_after = classify(hi, fr, e_after, b_after);
+            s_after = classify(hi, fr, e_after, b_after, b_alt_after);
             if (s_after[OC_STORED]) begin
-              hit_place[hi]  = e_after;
-              hit_bucket[hi] = b_after;
+              hit_place[hi]      = e_after;
+              hit_bucket[hi]     = b_after;
+              hit_bucket_alt[hi] = b_alt_after;
             end
           end
           s = s | s_after;
         end
-        if (ri == 2) s = s | (1 << OC_ABSENT);
-        if (unknown || near_reset(fr.last_edge, sort_reset_on, sort_reset_off) ||
-            near_reset(fr.last_edge, link_reset_on, link_reset_off))
-          s = SET_ANY;
-        else if (before_reset(fr.last_edge, sort_reset_on)) s = s | (1 << OC_VANISH);
+        if (ri == 2 || stall == ST_EITHER) s = s | (1 << OC_ABSENT);
+        s = held_outcomes(fr, s);
+        s = jump_outcomes(fr, s);
+        if (lr >= 0) s = link_reset_outcomes(fr, lr, s);
+        if (fate == SR_KEPT_OR_OVERFLOW || fate == SR_NORMAL_OR_OVERFLOW) s = s | (1 << OC_ABSENT);
+        if (fate == SR_KEPT || fate == SR_KEPT_OR_OVERFLOW) hit_sort_reset[hi] = sr;
         if (cfg_wild_links[l]) s = SET_ANY;
         hit_set[hi] = s;
       end
@@ -436,10 +716,18 @@ package ahs_model_pkg;
       if (hit_predicted[hi] && hit_set[hi][OC_STORED]) begin
         keys.push_back({8'(hit_place[hi]), 24'(hit_bucket[hi] + 24'h40_0000),
                         4'(hit_log[hi].link % cfg_banks), 28'(k)});
+        if (hit_bucket_alt[hi] != hit_bucket[hi])
+          keys.push_back({8'(hit_place[hi]), 24'(hit_bucket_alt[hi] + 24'h40_0000),
+                          4'(hit_log[hi].link % cfg_banks), 28'(k)});
       end
     end
     keys.sort();
     group_quota(keys);
+
+    // Sort-domain resets, once quota and overflow are known
+    foreach (hit_set[i]) begin
+      if (hit_sort_reset[i] >= 0 && !cfg_wild_links[hit_log[i].link]) hit_set[i] = sort_reset_outcomes(i, hit_set[i]);
+    end
   endfunction
 
   // Overflow bounds per group, and the groups themselves
@@ -451,7 +739,7 @@ package ahs_model_pkg;
   int     grp_bank_hi[longint];
 
   function automatic longint bucket_key(input int e, input int b);
-    return {8'(e), 32'(b)};
+    return {8'(e), 32'(b & B_MASK)};
   endfunction
 
   function automatic void group_quota(input longint keys[$]);
@@ -492,14 +780,14 @@ package ahs_model_pkg;
         idx = int'(kv[27:0]);
         hi  = frame_hits[idx];
         l  = hit_log[hi].link;
-        window_cert = (hit_set[hi] == (1 << OC_STORED));
+        window_cert = (hit_set[hi] == (1 << OC_STORED)) && (hit_bucket_alt[hi] == hit_bucket[hi]);
         q_cert = window_cert && (cnt_cert[l] >= cfg_quota);
         q_poss = (cnt_poss[l] >= cfg_quota);
         if (q_cert) hit_set[hi] = (1 << OC_QUOTA);
         else if (q_poss) hit_set[hi] |= (1 << OC_QUOTA);
         if (window_cert && !q_poss) cnt_cert[l]++;
         if (!q_cert) cnt_poss[l]++;
-        if (hit_set[hi] == (1 << OC_STORED)) pass_cert++;
+        if (window_cert && hit_set[hi] == (1 << OC_STORED)) pass_cert++;
         if (hit_set[hi][OC_STORED]) pass_poss++;
         j++;
       end
@@ -590,7 +878,12 @@ package ahs_model_pkg;
       k = hit_key(hit_place[hi], hit_bucket[hi], word_of_hit(hi, hit_bucket[hi]));
       if (hit_set[hi][OC_STORED]) begin
         pred_poss[k] = pred_poss.exists(k) ? pred_poss[k] + 1 : 1;
-        if (hit_set[hi] == (1 << OC_STORED)) pred_cert[k] = pred_cert.exists(k) ? pred_cert[k] + 1 : 1;
+        if (hit_set[hi] == (1 << OC_STORED) && hit_bucket_alt[hi] == hit_bucket[hi])
+          pred_cert[k] = pred_cert.exists(k) ? pred_cert[k] + 1 : 1;
+        if (hit_bucket_alt[hi] != hit_bucket[hi]) begin
+          k = hit_key(hit_place[hi], hit_bucket_alt[hi], word_of_hit(hi, hit_bucket_alt[hi]));
+          pred_poss[k] = pred_poss.exists(k) ? pred_poss[k] + 1 : 1;
+        end
       end
       for (int c = 0; c < OC_N; c++) begin
         if (hit_set[hi][c]) c_hi[c]++;
@@ -599,6 +892,7 @@ package ahs_model_pkg;
       if ((hit_set[hi] & ((1 << OC_ABSENT) | (1 << OC_VANISH))) == 0) fwd_lo++;
       if ((hit_set[hi] & ~((1 << OC_ABSENT) | (1 << OC_VANISH))) != 0) fwd_hi++;
       l = hit_log[hi].link;
+      if (link_edge_time(frame_log[hit_log[hi].frame].last_edge) < stat_clear_at[l]) continue;
       for (int c = 0; c < 7; c++) begin
         if (c < 6) begin
           if (hit_set[hi][c + 1]) sort_hi[l][c]++;
@@ -629,7 +923,8 @@ package ahs_model_pkg;
         w = out_words[sl.first_word + i];
         l = w[31:28];
         out_per_link[l]++;
-        if (sort_reset_off.size() == 0 || sl.t_header > sort_reset_off[sort_reset_off.size() - 1])
+        if ((sort_reset_off.size() == 0 || sl.t_header > sort_reset_off[sort_reset_off.size() - 1]) &&
+            sl.t_header > stat_clear_at[l])
           out_per_link_rst[l]++;
         out_total++;
         if (cfg_wild_links[l]) continue;
@@ -726,10 +1021,10 @@ package ahs_model_pkg;
           shown++;
           if (hit_log[hi].frame >= 0) fr = frame_log[hit_log[hi].frame];
           else fr = '0;
-          $display("    sent: link %0d epoch %0d T %0d frame %0d (kind %0d comma %0d last %0d R_last %0d) set 0x%03x B %0d placed in %0d",
+          $display("    sent: link %0d epoch %0d T %0d frame %0d (kind %0d comma %0d last %0d R_last %0d) set 0x%03x B %0d or %0d placed in %0d",
                    hit_log[hi].link, hit_log[hi].epoch, hit_log[hi].t_true, hit_log[hi].frame, fr.kind,
                    fr.comma_edge, fr.last_edge, fr.last_edge - epoch_start[hit_log[hi].epoch], hit_set[hi],
-                   hit_bucket[hi], hit_place[hi]);
+                   hit_bucket[hi], hit_bucket_alt[hi], hit_place[hi]);
         end
       end
     end

@@ -41,6 +41,7 @@ package ahs_tb_pkg;
   localparam int FAULT_TRUNC = 4;
   localparam int FAULT_EPOCH = 5;
   localparam int FAULT_LOL   = 6;
+  localparam int FAULT_SYM_RUN = 7;   // 16 symbol errors in a row from byte 1
 
   // Trailer causes, in trailer word order 1..6
   localparam int CAUSE_N = 6;
@@ -109,8 +110,11 @@ package ahs_tb_pkg;
   int         out_words[$];
   longint     trailer_sum[CAUSE_N];
 
-  // True epochs: the edge after which R restarts at 0, and the sensor epoch bit
+  // True epochs: the edge after which R restarts at 0, and the sensor epoch bit.
+  // An epoch begins at epoch_begin, which differs from its start only when the
+  // testbench sets the tick counter.
   longint     epoch_start[$];
+  longint     epoch_begin[$];
   bit         epoch_bit_of[$];
   bit         epoch_known[$];
 
@@ -123,6 +127,29 @@ package ahs_tb_pkg;
   longint     sort_reset_off[$];
   longint     link_reset_on[$];
   longint     link_reset_off[$];
+
+  // Router inputs held low by the testbench (ps), and the banks held
+  longint     hold_on[$];
+  longint     hold_off[$];
+  bit [15:0]  hold_banks[$];
+
+  // Sort clock stops long enough for the time base to jump (ps)
+  longint     time_jump_at[$];
+
+  // Output ready driven low (ps), and link edges that begin and end a time
+  // with run_cmd_ready low outside reset
+  longint     axis_low_at[$];
+  longint     cmd_busy_from[$];
+  longint     cmd_busy_to[$];
+
+  // Statistics of both domains cleared while idle (ps, 0 never), and the
+  // symbol errors sent by then
+  longint     stat_clear_at[16];
+  longint     symbols_at_clear[16];
+
+  // LINK_ENABLE written while idle (ps) and the value written
+  longint     enable_at[$];
+  bit [15:0]  enable_mask[$];
 
   // READ_SEQ observations for backpressure bounds
   obs_rec_t   read_seq_obs[$];
@@ -260,6 +287,7 @@ package ahs_tb_pkg;
 
   function automatic void epoch_new(input longint start_edge, input bit bit_value, input bit known);
     epoch_start.push_back(start_edge);
+    epoch_begin.push_back(start_edge);
     epoch_bit_of.push_back(bit_value);
     epoch_known.push_back(known);
   endfunction
@@ -267,7 +295,7 @@ package ahs_tb_pkg;
   // Epoch of a hit recorded right after edge n
   function automatic int epoch_at(input longint n);
     for (int e = epoch_start.size() - 1; e > 0; e--) begin
-      if (epoch_start[e] <= n) return e;
+      if (epoch_begin[e] <= n) return e;
     end
     return 0;
   endfunction

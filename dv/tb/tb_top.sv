@@ -23,6 +23,7 @@ module tb_top;
   logic link_rst_n = 1'b1;
   logic sort_rst_n = 1'b1;
   int   sort_jitter_ps;
+  bit   sort_clk_hold;
 
   always #(LINK_HALF) link_clk = ~link_clk;
 
@@ -38,6 +39,7 @@ module tb_top;
     forever begin
       if (sort_jitter_ps > 0) #(SORT_HALF + ($urandom % (sort_jitter_ps + 1)) - sort_jitter_ps / 2);
       else #(SORT_HALF);
+      if (!sort_clk) while (sort_clk_hold) #(SORT_HALF);
       sort_clk = ~sort_clk;
     end
   end
@@ -70,12 +72,17 @@ module tb_top;
   logic               m_axis_tlast;
   logic [        1:0] m_axis_tuser;
 
+`ifdef AHS_GATES
+  // A netlist is synthesized for one parameter set and takes none
+  ahs_top u_dut (
+`else
   ahs_top #(
       .LINKS  (LINKS),
       .BANKS  (BANKS),
       .BUCKETS(BUCKETS),
       .SLOTS  (SLOTS)
   ) u_dut (
+`endif
       .link_clk     (link_clk),
       .link_rst_n   (link_rst_n),
       .phy_data     (phy_data),
@@ -155,6 +162,35 @@ module tb_top;
   );
 
   // ==========================================================================
+  // Router input stall
+  // ==========================================================================
+  // Forcing a router's ready outputs low holds hits in the filters and
+  // extenders of its bank.
+  logic [BANKS-1:0] router_hold = '0;
+
+`ifndef AHS_GATES
+  for (genvar b = 0; b < BANKS; b++) begin : g_hold
+    always @(router_hold[b]) begin
+      if (router_hold[b]) force u_dut.g_bank[b].u_router.in_ready = '0;
+      else release u_dut.g_bank[b].u_router.in_ready;
+    end
+  end
+`endif
+
+  task automatic hold_routers(input bit [15:0] banks);
+    @(negedge sort_clk);
+    hold_on.push_back($time);
+    hold_banks.push_back(banks);
+    router_hold = BANKS'(banks);
+  endtask
+
+  task automatic release_routers();
+    @(negedge sort_clk);
+    router_hold = '0;
+    hold_off.push_back($time);
+  endtask
+
+  // ==========================================================================
   // Watchdog
   // ==========================================================================
   longint watchdog_us;
@@ -212,6 +248,17 @@ module tb_top;
     if (code == AHS_CMD_RUN_START) seq_relax = 1'b1;
   endfunction
 
+  // Times with a command pending, for the outcome bounds of a link reset
+  bit cmd_busy_q;
+
+  always @(posedge link_clk) begin
+    bit busy;
+    busy = (run_cmd_ready !== 1'b1) && link_rst_n && sort_rst_n;
+    if (busy && !cmd_busy_q) cmd_busy_from.push_back(link_edge_at($time));
+    if (!busy && cmd_busy_q) cmd_busy_to.push_back(link_edge_at($time));
+    cmd_busy_q = busy;
+  end
+
   task automatic wait_cmd_done(input int timeout_cycles = 100000);
     int waited;
     waited = 0;
@@ -227,25 +274,41 @@ module tb_top;
   // ==========================================================================
   longint trailer_sum_at_reset[CAUSE_N];
 
-  task automatic link_reset_pulse(input longint width_ps);
+  task automatic link_reset_assert();
     link_reset_on.push_back($time);
     link_rst_n = 1'b0;
-    #(width_ps);
+  endtask
+
+  task automatic link_reset_release();
     link_rst_n = 1'b1;
     link_reset_off.push_back($time);
     epoch_new(link_edge_at($time) + 3, 1'b0, 1'b0);
   endtask
 
-  task automatic sort_reset_pulse(input longint width_ps);
+  task automatic link_reset_pulse(input longint width_ps);
+    link_reset_assert();
+    #(width_ps);
+    link_reset_release();
+  endtask
+
+  task automatic sort_reset_assert();
     sort_reset_on.push_back($time);
     sort_rst_n = 1'b0;
-    #(width_ps);
+  endtask
+
+  task automatic sort_reset_release();
     sort_rst_n = 1'b1;
     sort_reset_off.push_back($time);
     hdr_epochs.delete();
     hdr_epochs.push_back(epoch_now());
     seq_relax = 1'b1;
     for (int c = 0; c < CAUSE_N; c++) trailer_sum_at_reset[c] = trailer_sum[c];
+  endtask
+
+  task automatic sort_reset_pulse(input longint width_ps);
+    sort_reset_assert();
+    #(width_ps);
+    sort_reset_release();
   endtask
 
   // ==========================================================================
@@ -278,6 +341,7 @@ module tb_top;
   // Tests
   // ==========================================================================
   `include "ahs_tests.svh"
+  `include "ahs_tests_reset_x.svh"
 
   initial begin
     longint s;
@@ -293,7 +357,8 @@ module tb_top;
     crc_self_check();
     $display("[%0t] test %s seed %0d LINKS %0d BUCKETS %0d SLOTS %0d", $time, test_name, seed,
              LINKS, BUCKETS, SLOTS);
-    run_test(test_name);
+    if (test_name == "reset_x") test_reset_x();
+    else run_test(test_name);
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed > 0) $fatal(1, "test %s failed", test_name);
     $finish;

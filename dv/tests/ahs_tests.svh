@@ -213,7 +213,8 @@ task automatic check_stats(input bit link_side = 1'b1);
                 $sformatf("link %0d counter %0d is %0d, model %0d to %0d", l, c, v[c], link_lo[l][c],
                           link_hi[l][c]));
         end
-        check(longint'(v[6]) == bfm_symbols[l], $sformatf("link %0d SYMBOL %0d, sent %0d", l, v[6], bfm_symbols[l]));
+        check(longint'(v[6]) == bfm_symbols[l] - symbols_at_clear[l],
+              $sformatf("link %0d SYMBOL %0d, sent %0d", l, v[6], bfm_symbols[l] - symbols_at_clear[l]));
       end
     end
     check(longint'(v[15]) == out_per_link_rst[l], $sformatf("link %0d STORED %0d, output %0d", l, v[15],
@@ -861,6 +862,11 @@ task automatic test_regs();
 endtask
 
 `include "ahs_tests_more.svh"
+`include "ahs_tests_wrap.svh"
+`include "ahs_tests_reset.svh"
+`include "ahs_tests_cover.svh"
+`include "ahs_tests_ctrl.svh"
+`include "ahs_tests_epoch.svh"
 
 // ============================================================================
 // Test selection
@@ -886,6 +892,25 @@ task automatic run_test(input string name);
     "skip_hold": test_skip_hold();
     "latency_aligned": test_latency_aligned();
     "two_ts_reset_bp": test_two_ts_reset_bp();
+    "wrap31": test_wrap31();
+    "wrap32": test_wrap32();
+    "wrap_sort_reset": test_wrap_sort_reset();
+    "reset_link_held": test_reset_link_held();
+    "filters": test_filters();
+    "unwrap_race": test_unwrap_race();
+    "time_invalid": test_time_invalid();
+    "reset_first_cycle": test_reset_first_cycle();
+    "lock_verify": test_lock_verify();
+    "reset_sort_drain": test_reset_sort_drain();
+    "stat_clear": test_stat_clear();
+    "link_enable": test_link_enable();
+    "close_race": test_close_race();
+    "reset_link_barrier": test_reset_link_barrier();
+    "stat_clear_run": test_stat_clear_run();
+    "enable_idle": test_enable_idle();
+    "lock_cfg": test_lock_cfg();
+    "six_ts_reset": test_six_ts_reset();
+    "ts_reset_burst": test_ts_reset_burst();
     default: begin
       check(1'b0, {"unknown test ", name});
     end

@@ -81,8 +81,8 @@ task automatic test_epoch_align();
   lock_links();
   reg_expect(AHS_REG_EPOCH_SEEN, all_links(), all_links(), "EPOCH_SEEN before realignment");
 
-  // Keep the hits clear of the model's reset allowance
-  while (link_edge_at($time) < link_edge_at(t_rise) + RESET_AFTER + 20) @(posedge link_clk);
+  // Traffic starts well clear of the reset
+  while (link_edge_at($time) < link_edge_at(t_rise) + 620) @(posedge link_clk);
 
   // Misaligned: block goes to bit 1, sensors to bit 0
   run_command(AHS_CMD_TS_RESET, k);
