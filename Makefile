@@ -26,20 +26,29 @@ comma       := ,
 # Top-level tests, run in both simulators
 TESTS       := smoke uc1 uc1_bp latency long_bp run_ctrl uc2 faults \
                reset_sort reset_link corners alias regs epoch_align two_ts_reset_bp \
-               barrier_busy unlock_run skip_hold latency_aligned
+               barrier_busy unlock_run skip_hold latency_aligned wrap31 wrap32 \
+               reset_link_held filters unwrap_race time_invalid reset_first_cycle \
+               wrap_sort_reset lock_verify reset_sort_drain stat_clear link_enable \
+               close_race reset_link_barrier \
+               stat_clear_run enable_idle lock_cfg six_ts_reset ts_reset_burst
 
-# Tests run again from a random start state of the design
+# Every top-level test runs again from a random start state of the design in
+# Verilator, and these also in the four-state simulator
 RANDOM_TESTS := smoke uc1 run_ctrl reset_sort reset_link
 
 # Failing tests kept in the suite; each one is listed in the README
 KNOWN_FAIL  :=
 
 # Modules are kept apart and compiled without optimization, because the
-# flattened default build takes several minutes of C++ compilation.
+# flattened default build takes several minutes of C++ compilation. Every
+# Verilator test binary counts line, branch and cover point hits, which make
+# coverage merges.
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                 --timescale 1ps/1ps --x-assign unique --x-initial unique -fno-inline -CFLAGS -O0 -j $(JOBS)
+                 --timescale 1ps/1ps --x-assign unique --x-initial unique -fno-inline -CFLAGS -O0 -j $(JOBS) \
+                 --coverage-line --coverage-user
+COVERAGE_DIR = $(BUILD)/coverage
 
-.PHONY: all lint params-of test test-unit test-top test-random test-ends test-header elab synth mutants mutant-test clean
+.PHONY: all lint params-of test test-unit test-top test-random test-ends test-header coverage elab synth pnr equiv gates mutants mutant-test clean
 
 all: lint test elab
 
@@ -90,18 +99,20 @@ $(BUILD)/sim/verilator/Vtb_top: $(BUILD)/sim/all.f $(shell cat $(RTL_F) $(TB_F) 
 	    -o Vtb_top > $(BUILD)/sim/verilator.build.log 2>&1 || (tail -40 $(BUILD)/sim/verilator.build.log; exit 1)
 
 test-top: $(BUILD)/sim/all.f $(BUILD)/sim/verilator/Vtb_top
-	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(KNOWN_FAIL)" \
+	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(KNOWN_FAIL)" COVERAGE_DIR=$(COVERAGE_DIR) \
 	  SIM_CMD="$(call sim_cmd,$(BUILD)/sim/all.f,tb_top)" \
 	  VERILATED=$(BUILD)/sim/verilator/Vtb_top bash dv/regress.sh $(TESTS)
 
 UNITS := cdc:dv/unit/cdc/tb_cdc.f:tb_cdc store:dv/unit/store/store.f:tb_store
 
 test-random: $(BUILD)/sim/all.f $(BUILD)/sim/verilator/Vtb_top
-	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(KNOWN_FAIL)" TAG=.rand \
+	@export BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(KNOWN_FAIL)" TAG=.rand \
+	  COVERAGE_DIR=$(COVERAGE_DIR) \
 	  SIM_CMD="$(call sim_cmd_random,$(BUILD)/sim/all.f,tb_top,ahs_top,$(SEED))" \
 	  VERILATED=$(BUILD)/sim/verilator/Vtb_top \
-	  VERILATED_ARGS="+verilator+rand+reset+2 +verilator+seed+$(SEED)" \
-	  bash dv/regress.sh $(RANDOM_TESTS)
+	  VERILATED_ARGS="+verilator+rand+reset+2 +verilator+seed+$(SEED)"; \
+	SIMS=verilator bash dv/regress.sh $(TESTS); status=$$?; \
+	SIMS=sim bash dv/regress.sh $(RANDOM_TESTS) && exit $$status
 
 # Use case 1 and the corner cases at every end build, in the four-state simulator
 END_TESTS := uc1 corners
@@ -135,11 +146,37 @@ test-unit:
 	  if grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS $$name sim"; \
 	  else echo "FAIL $$name sim ($$log)"; status=1; fi; \
 	  log=$(BUILD)/unit/$$name.verilator.log; \
+	  mkdir -p $(COVERAGE_DIR); rm -f $(COVERAGE_DIR)/unit.$$name.dat; \
 	  $(VERILATOR_SIM) -f $$list --top-module $$top --Mdir $(BUILD)/unit/$$name -o V$$top > $$log 2>&1 && \
-	    $(BUILD)/unit/$$name/V$$top +SEED=$(SEED) >> $$log 2>&1; \
+	    $(BUILD)/unit/$$name/V$$top +SEED=$(SEED) +verilator+coverage+file+$(COVERAGE_DIR)/unit.$$name.dat >> $$log 2>&1; \
 	  if grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS $$name verilator"; \
 	  else echo "FAIL $$name verilator ($$log)"; status=1; fi; \
 	done; exit $$status
+
+# ----------------------------------------------------------------------------
+# Coverage of the RTL from the Verilator runs of make test
+# ----------------------------------------------------------------------------
+# Each run's data must exist and be newer than the binary that wrote it. A
+# known failing test may leave none.
+VERILATED_TOP  = $(BUILD)/sim/verilator/Vtb_top
+COVERAGE_RUNS  = $(foreach test,$(TESTS),$(test):$(VERILATED_TOP) $(test).rand:$(VERILATED_TOP)) \
+                 $(foreach unit,$(UNITS),$(call unit_run,$(subst :, ,$(unit))))
+unit_run       = unit.$(word 1,$(1)):$(BUILD)/unit/$(word 1,$(1))/V$(word 3,$(1))
+
+coverage:
+	@status=0; data=(); \
+	for run in $(COVERAGE_RUNS); do \
+	  IFS=: read -r name binary <<< "$$run"; file=$(COVERAGE_DIR)/$$name.dat; \
+	  if [ -s $$file ] && [ $$file -nt $$binary ]; then data+=($$file); \
+	  elif [[ " $(KNOWN_FAIL) " == *" $${name%.rand} "* || " $(KNOWN_FAIL) " == *" $${name%.rand}:verilator "* ]]; then \
+	    echo "coverage: no data from known issue $$name"; \
+	  else echo "coverage: no current data from run $$name ($$file); run make test first"; status=1; fi; \
+	done; [ $$status -eq 0 ] || exit 1; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat "$${data[@]}" > $(COVERAGE_DIR)/merge.log 2>&1 \
+	  || { cat $(COVERAGE_DIR)/merge.log; exit 1; }; \
+	echo "coverage: merged $${#data[@]} runs"; \
+	python3 dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.tsv \
+	  --out $(COVERAGE_DIR) --runs "$${data[@]}"
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate test bugs in copies of rtl/, table in dv/mutants
@@ -164,8 +201,21 @@ mutant-test: $(BUILD)/sim/all.f
 	[ $$status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' $(BUILD)/mutant.log
 
 # ----------------------------------------------------------------------------
+# Formal proofs on the formal build, scripts and checkers in formal/
+# ----------------------------------------------------------------------------
+FORMAL_PROOFS := store:fill store:count store:progress router_track:formal_build router_track:two_lanes \
+                 xing_reset:single xing_reset:overlap xing_reset:settle sort_core:accounting \
+                 sort_core:reach
+
+.PHONY: formal
+formal:
+	@JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal $(FORMAL_PROOFS)
+
+# ----------------------------------------------------------------------------
 # Synthesis of the default build at ASAP7
 # ----------------------------------------------------------------------------
+FLOW_CORES ?= 4
+
 synth:
 	@mkdir -p $(BUILD)/synth
 	$(call synth_run,$(BUILD)/synth,$(BUILD)/synth/synth.log) || (tail -40 $(BUILD)/synth/synth.log; exit 1)
@@ -173,9 +223,58 @@ synth:
 	  slack=$$(grep -m1 -Eo '^ *-?[0-9.]+ +slack' $(BUILD)/synth/setup_$$clock.rpt | awk '{print $$1}'); \
 	  [ -n "$$slack" ] || { echo "synth: no slack found for $$clock"; exit 1; }; \
 	  echo "worst setup slack $$clock: $$slack ps"; \
+	  echo "worst setup slack by unit, $$clock (ps):"; \
+	  set -o pipefail; $(call unit_slack,$(BUILD)/synth/endpoints_$$clock.rpt) || exit 1; \
 	done
 	@grep -m1 -E '^ +[0-9]+ +[0-9.]+ cells' $(BUILD)/synth/cells.rpt | awk '{print "cells:", $$1, "area:", $$2}'
 	@grep -Eo '[0-9]+ cells, [0-9]+ of them registers' $(BUILD)/synth/synth.log | tail -1
+
+# ----------------------------------------------------------------------------
+# Layout of the product range's small end, whole, at both corners
+# ----------------------------------------------------------------------------
+PNR_BUILD := LINKS=4 BUCKETS=64 SLOTS=16
+PNR_DIR    = $(BUILD)/pnr
+PNR_FINAL  = $(PNR_DIR)/flow/results/asap7/ahs_top/base
+
+pnr:
+	@mkdir -p $(PNR_DIR)/synth
+	$(call synth_run,$(PNR_DIR)/synth,$(PNR_DIR)/synth/synth.log,$(PNR_BUILD)) \
+	  || (tail -40 $(PNR_DIR)/synth/synth.log; exit 1)
+	@grep -Eo '[0-9]+ cells, [0-9]+ of them registers' $(PNR_DIR)/synth/synth.log | tail -1
+	rm -rf $(PNR_DIR)/flow
+	$(call pnr_run,$(PNR_DIR)/flow,$(PNR_DIR)/synth/ahs_top.v,$(PNR_DIR)/flow.log) \
+	  || (tail -40 $(PNR_DIR)/flow.log; exit 1)
+	python3 syn/pnr/check_layout.py $(PNR_DIR)/flow/reports/asap7/ahs_top/base $(PNR_FINAL)
+	$(MAKE) --no-print-directory equiv
+
+# ----------------------------------------------------------------------------
+# Equivalence of the routed netlist with the RTL of the same build
+# ----------------------------------------------------------------------------
+equiv:
+	@[ -f $(PNR_FINAL)/6_final.v ] || { echo "equiv: no routed netlist, run make pnr"; exit 1; }
+	$(call equiv_run,$(PNR_DIR)/equiv,$(PNR_DIR)/synth/reference.v,$(PNR_FINAL)/6_final.v,$(PNR_DIR)/synth/stages,$(PNR_DIR)/equiv.log) \
+	  && echo "equiv: routed netlist equal to the RTL" \
+	  || { tail -20 $(PNR_DIR)/equiv.log; echo "equiv: failed or undecided"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Gate-level tests of the synthesized default build
+# ----------------------------------------------------------------------------
+# The cell models come last, because their timescale would otherwise carry
+# over into the testbench files.
+GATE_TESTS := uc1 reset_x:link_first reset_x:sort_first
+
+gates:
+	@[ -f $(BUILD)/synth/ahs_top.v ] || $(MAKE) --no-print-directory synth
+	@mkdir -p $(BUILD)/gates
+	( echo +define+AHS_GATES; cat $(TB_F); echo $(MACRO_MODEL); echo $(BUILD)/synth/ahs_top.v; \
+	  printf '%s\n' $(CELL_MODELS) ) > $(BUILD)/gates/gates.f
+	@status=0; for entry in $(GATE_TESTS); do \
+	  IFS=: read -r test order <<< "$$entry"; \
+	  log=$(BUILD)/gates/$$test$${order:+.$$order}.log; \
+	  $(call gate_run,$(BUILD)/gates/gates.f,tb_top,$(SEED),+TEST=$$test +SEED=$(SEED) $${order:++RESET_ORDER=$$order},$$log); \
+	  if [ $$? -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS gates $$entry"; \
+	  else echo "FAIL gates $$entry ($$log)"; status=1; fi; \
+	done; exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -4,8 +4,11 @@
 # ============================================================================
 # Arguments are test names. BUILD, SEED, JOBS, SIM_CMD, VERILATED and
 # KNOWN_FAIL come from the Makefile, and TAG and VERILATED_ARGS name and set up
-# the random-start variant. A run passes only when it exits 0 and its
-# log ends with a summary line reporting zero failed checks.
+# the random-start variant. SIMS picks the simulators, both by default. A run
+# passes only when it exits 0 and its log ends with a summary line reporting
+# zero failed checks. Each Verilator run writes its coverage data to
+# COVERAGE_DIR, and a stale file is removed first so that a run that writes
+# none leaves none.
 set -u
 out="$BUILD/sim/logs"
 mkdir -p "$out"
@@ -13,7 +16,9 @@ mkdir -p "$out"
 run_one() {
     local test=$1 sim=$2 log="$out/$1.$2$TAG.log" status
     if [ "$sim" = verilator ]; then
-        "$VERILATED" $VERILATED_ARGS +TEST="$test" +SEED="$SEED" > "$log" 2>&1
+        rm -f "$COVERAGE_DIR/$test$TAG.dat"
+        "$VERILATED" $VERILATED_ARGS +TEST="$test" +SEED="$SEED" \
+            +verilator+coverage+file+"$COVERAGE_DIR/$test$TAG.dat" > "$log" 2>&1
     else
         $SIM_CMD "$SEED" +TEST="$test" +SEED="$SEED" > "$log" 2>&1
     fi
@@ -27,9 +32,12 @@ run_one() {
 export -f run_one
 TAG=${TAG:-}
 VERILATED_ARGS=${VERILATED_ARGS:-}
-export out VERILATED SIM_CMD SEED TAG VERILATED_ARGS
+SIMS=${SIMS:-verilator sim}
+COVERAGE_DIR=${COVERAGE_DIR:-$BUILD/coverage}
+mkdir -p "$COVERAGE_DIR"
+export out VERILATED SIM_CMD SEED TAG VERILATED_ARGS COVERAGE_DIR
 
-results=$(for test in "$@"; do echo "$test verilator"; echo "$test sim"; done |
+results=$(for test in "$@"; do for sim in $SIMS; do echo "$test $sim"; done; done |
           xargs -P "$JOBS" -n 2 bash -c 'run_one "$0" "$1"' | sort)
 echo "$results"
 

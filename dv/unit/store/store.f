@@ -5,4 +5,6 @@ rtl/ahs_bank_router.v
 rtl/ahs_bucket_store.v
 rtl/sva/ahs_bank_router_chk.sv
 rtl/sva/ahs_bucket_store_chk.sv
+rtl/sva/ahs_bank_router_cov.sv
+rtl/sva/ahs_bucket_store_cov.sv
 dv/unit/store/tb_store.sv

@@ -677,6 +677,45 @@ module tb_store;
         end_test("same_cycle", base);
     endtask
 
+    // A hit offered one cycle before, in the same cycle as, and one cycle
+    // after the close token of its bucket. Either outcome of the race is
+    // allowed, and the model follows the order in which the router takes
+    // them.
+    task automatic test_close_meets_hit();
+        int          base;
+        int          offset;
+        int          lane;
+        int          reads_before;
+        logic [29:0] seq;
+        start_test("close_meets_hit", base);
+        cfg_quota   = 7'(SLOTS);
+        lane_go_pct = 100;
+        for (int round = 0; round < 3 * LANES; round++) begin
+            offset = round % 3 - 1;
+            lane   = (round / 3) % LANES;
+            seq    = 30'(2000 + round * 8);
+            load(seq);
+            send_hit((lane + 1) % LANES, seq);
+            wait_quiet();
+
+            // queues are filled between falling edges, so both drivers see them
+            @(posedge clk);
+            if (offset <= 0) send_tok(AHS_TOK_CLOSE, seq);
+            if (offset >= 0) send_hit(lane, seq);
+            @(posedge clk);
+            if (offset < 0) send_hit(lane, seq);
+            if (offset > 0) send_tok(AHS_TOK_CLOSE, seq);
+
+            reads_before = reads_done;
+            while (closed_q.size() == 0) @(negedge clk);
+            if (closed_q.pop_front() != seq) fail("close reported for another bucket");
+            rd_q.push_back(seq);
+            while (reads_done == reads_before) @(negedge clk);
+            wait_quiet();
+        end
+        end_test("close_meets_hit", base);
+    endtask
+
     // Back-to-back hits on one index from every lane
     task automatic test_back_to_back();
         int          base;
@@ -974,6 +1013,7 @@ module tb_store;
         wait_cycles(3);
 
         test_same_cycle();
+        test_close_meets_hit();
         test_back_to_back();
         test_read_burst();
         test_overflow();

@@ -1,0 +1,658 @@
+=========
+Test Plan
+=========
+
+1 Verification Environment
+==========================
+
+Axbridge-HTS is verified at the top level by one module-based SystemVerilog
+testbench (``dv/tb/tb_top.sv``). A link model per link sends frames with
+injectable faults, an APB4 master reaches the registers, and an AXI4-Stream
+sink applies random or held backpressure. A transaction-level reference
+model written from the interface specification predicts the hit set of
+every bucket and the drop counts by cause, and each test compares the output
+stream and the statistics with it. The bound checkers in ``rtl/sva`` are on
+in every run. The crossing FIFO and the bucket store also have unit
+testbenches of their own (``dv/unit``).
+
+Every top-level test runs in both simulators, the four-state simulator and
+Verilator, from seed 1. Every top-level test also runs once more from a
+random start state of the design in Verilator, and five of them (smoke, uc1,
+run_ctrl, reset_sort, reset_link) also in the four-state simulator. Use case
+1 and the corner cases run at each end of the parameter range (4 and 16
+links, 64 and 512 buckets, 16 and 64 slots) in the four-state simulator.
+
+The make targets that run the plan are listed below.
+
+============== ===============================================================
+Target         Runs
+============== ===============================================================
+test           Register header check, unit testbenches, top-level tests,
+               random start state and end builds
+coverage       Merges the Verilator coverage data written by ``make test``
+               and checks the figures and cover points of sections 4 and 5
+formal         Proofs of section 6
+mutants        Deliberate one-line RTL faults against the tests that must
+               catch them
+============== ===============================================================
+
+2 Tests
+=======
+
+The top-level tests are listed below with the features of the interface
+specification that each one checks against the reference model.
+
+=================== ===========================================================
+Test                Features checked
+=================== ===========================================================
+smoke               One hit from link to output, header fields, close by time
+uc1                 Use case 1, 12 links at 25 Mhit/s, no backpressure
+uc1_bp              Use case 1 with random output backpressure
+latency             Use case 1 with the 96-cycle close-to-output bound
+latency_aligned     Latency with aligned 16-hit frames on one bank's links
+long_bp             Output held for twice the ring, full ring, early drops,
+                    skip of the empty stretch and recovery
+skip_hold           No skip while a bank holds a hit at or beyond C
+barrier_busy        STATUS barrier busy while a barrier waits for the output
+run_ctrl            Every command under traffic, illegal commands in each state
+two_ts_reset_bp     Two timestamp resets under backpressure
+epoch_align         Epoch bit realignment after a link-domain reset alone
+uc2                 Use case 2, babbling link, CRC errors, counter jumps, relock
+faults              Each link fault on its own link (CRC, counter jump, symbol
+                    error, truncation, wrong epoch bit, loss of lock)
+unlock_run          Loss of lock after exactly UNLOCK_FRAMES bad frames
+lock_verify         Loss of lock to a long symbol-error run, bad frames in VERIFY
+filters             Mask and range drops under traffic, mask precedence
+corners             Hits across the 11-bit wrap, hits meeting their bucket's
+                    close, quota and full bank reached together
+unwrap_race         Hits ahead of R across the 11-bit wrap, hits meeting their
+                    bucket's close on every link
+alias               A timestamp far ahead aliasing onto an unread bucket
+time_invalid        Time base made invalid by a stopped sort clock
+wrap31, wrap32      Use case 1 across R = 2^31 and 2^32, sequence numbers
+                    across 2^29 and 2^30
+wrap_sort_reset     Sort-domain reset that restarts C just below the sequence
+                    number wrap
+reset_sort          Sort-domain reset alone in mid-traffic, short and long
+reset_sort_drain    Sort-domain reset during a pending DRAIN
+reset_link          Link-domain reset alone in mid-traffic, short and held
+reset_link_held     Link-domain reset with hits held in front of the routers
+reset_first_cycle   A transfer at each port in the first cycle after each
+                    domain's reset
+reset_link_barrier  Link-domain reset while a DRAIN barrier is in progress
+close_race          Hits meeting the close of their bucket on every link, with
+                    sort clock jitter
+six_ts_reset        Six timestamp resets under a stalled output, an epoch that
+                    closes no bucket, a sixth pending epoch that waits
+stat_clear          Statistics cleared per link between two runs
+stat_clear_run      Statistics cleared during runs, also in a cycle with events
+link_enable         A link disabled between two runs, relock once enabled
+enable_idle         A disabled link while idle with link faults
+lock_cfg            Lock with LOCK_FRAMES 4 and SYM_RUN 15
+regs                Register reset values, access rules and clamping
+=================== ===========================================================
+
+The unit testbench of the crossing FIFO (``tb_cdc``) writes frames ended by
+a commit or a rollback, clears the crossing from either domain and writes
+again in the first cycle after the release. The unit testbench of the bucket
+store (``tb_store``) drives one bank's router and store against a model of
+their own: a write and a read of the same bucket in one cycle, a hit offered
+one cycle before, in the same cycle as and one cycle after the close token
+of its bucket, back-to-back hits on one bucket, a read under a write burst,
+a full bucket, late hits after a close, quota and a full bucket together,
+random traffic and a reset in mid-traffic.
+
+3 Cover Points
+==============
+
+The cover points are concurrent cover properties. The internal ones are
+bound into the units from ``rtl/sva/ahs_*_cov.sv``, and the top-level ones
+watch the ports and the drop events of ``ahs_top`` from
+``dv/tb/ahs_tb_cover.sv``. The points of the router and the store are also
+compiled into the unit testbench of the store. Verilator counts them with
+``--coverage-user``,
+and ``make coverage`` reads the hit counts from the merged coverage data
+and fails when a point that is not excluded has no hit.
+
+A link carries full traffic when a frame with hits began on it in the last
+256 link clocks. A reset pulse is alone when the other domain's reset pin is
+high, and in mid-traffic when the run is active and every link carries full
+traffic. The first cycle after a reset is the first rising edge of the
+named clock after the reset pin rises.
+
+The cover points, and the tests that hit them at seed 1, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Cover point
+     - Condition
+     - Hit by
+   * - c_drop_code
+     - A run-input frame with hits ends as code (3.3)
+     - faults, lock_cfg, lock_verify, uc2
+   * - c_drop_crc
+     - A run-input frame with hits ends as crc (3.3)
+     - faults, lock_cfg, lock_verify, stat_clear, unlock_run
+   * - c_drop_sync
+     - A run-input frame with hits ends as sync (3.3)
+     - faults, lock_cfg, unlock_run
+   * - c_drop_fifo_overflow
+     - A run-input frame with hits ends as fifo overflow (3.3)
+     - reset_first_cycle, reset_link_held, reset_sort
+   * - c_drop_masked
+     - A forwarded hit is dropped as masked (4)
+     - filters
+   * - c_drop_range
+     - A forwarded hit is dropped as range (4)
+     - filters, stat_clear_run
+   * - c_drop_late
+     - A hit is late at the window check (7.3)
+     - close_race, corners, epoch_align, faults, reset_first_cycle, reset_link and 8 more
+   * - c_drop_late_recheck
+     - A hit is late at the second check, after the close of its bucket (7.3)
+     - tb_store
+   * - c_drop_early
+     - A hit is early (7.3)
+     - alias, barrier_busy, long_bp, skip_hold
+   * - c_drop_quota
+     - A hit is dropped as quota (10)
+     - corners
+   * - c_drop_overflow
+     - A hit is dropped as overflow (10)
+     - corners
+   * - c_late_old_epoch
+     - A hit of a frame with the wrong epoch bit reaches the window check (3.5)
+     - epoch_align, faults, reset_first_cycle, reset_link, reset_link_held, reset_sort_drain and 4 more
+   * - c_late_time_invalid
+     - A hit reaches the window check while the time base is invalid (12.3)
+     - time_invalid
+   * - c_run_start_traffic
+     - RUN_START accepted while idle, under full traffic
+     - reset_first_cycle, reset_link, reset_link_held, run_ctrl, time_invalid
+   * - c_ts_reset_traffic
+     - TS_RESET accepted while running, under full traffic
+     - run_ctrl, two_ts_reset_bp, wrap31, wrap32
+   * - c_drain_traffic
+     - DRAIN accepted while running, under full traffic
+     - alias, enable_idle, faults, filters, latency, latency_aligned and 17 more
+   * - c_illegal_traffic
+     - RUN_START while running or DRAIN while idle, under full traffic
+     - run_ctrl
+   * - c_link_reset_traffic
+     - Link-domain reset alone in mid-traffic
+     - reset_first_cycle, reset_link, reset_link_held
+   * - c_sort_reset_traffic
+     - Sort-domain reset alone in mid-traffic
+     - reset_first_cycle, reset_sort
+   * - c_link_reset_first_command
+     - run_cmd_valid high in the first link cycle after a link-domain reset
+     - reset_first_cycle
+   * - c_link_reset_first_register
+     - APB access to a link-domain register in the first sort cycle after a link-domain reset
+     - reset_first_cycle
+   * - c_sort_reset_first_access
+     - APB access in the first sort cycle after a sort-domain reset
+     - reset_first_cycle
+   * - c_ring_full
+     - C reaches P + BUCKETS (8.3)
+     - barrier_busy, long_bp, skip_hold
+   * - c_skip
+     - An empty stretch is skipped (8.3)
+     - long_bp
+   * - c_skip_undo
+     - The skip check finds a hit in a bank, and closing resumes one bucket at a time (8.3)
+     - skip_hold
+   * - c_output_stall_1000
+     - A beat waits 1,000 consecutive sort clocks with m_axis_tready low
+     - alias, barrier_busy, long_bp, reset_link_barrier, reset_sort_drain, six_ts_reset and 2 more
+   * - c_flush_after_link_reset
+     - The flush after a link-domain reset starts (12.1)
+     - epoch_align, reset_first_cycle, reset_link, reset_link_held
+   * - c_wrap_previous_lap
+     - A hit is placed in the 2048-tick lap before that of R (7.1)
+     - alias, close_race, corners, faults, latency, latency_aligned and 19 more
+   * - c_wrap_next_lap
+     - A hit up to 16 ticks ahead of R is placed in the next lap (7.1)
+     - unwrap_race
+   * - c_close_meets_hit
+     - A hit reaches its bank in the cycle the close token of its bucket is taken (7.3)
+     - tb_store
+   * - c_unlock_mid_frame
+     - A symbol-error run that began inside a frame unlocks the link (3.4)
+     - enable_idle, faults, lock_cfg, lock_verify
+   * - c_unlock_bad_frames
+     - UNLOCK_FRAMES bad frames in a row unlock the link (3.4)
+     - uc2, unlock_run
+   * - c_alias_unread
+     - An early hit has the ring index of a closed, unread bucket
+     - alias, barrier_busy, long_bp, skip_hold
+   * - c_quota_meets_full
+     - A hit meets its quota and a full bucket together (10)
+     - corners, tb_store
+   * - c_quota_forward
+     - Two hits for one bank and bucket in consecutive router cycles
+     - alias, corners, enable_idle, faults, filters, latency and 22 more
+
+The points c_close_meets_hit and c_drop_late_recheck are hit in the unit
+testbench only, so the race they mark is a gap of section 5 at the top level.
+
+4 Coverage Figures
+==================
+
+Line and branch coverage is counted by Verilator (``--coverage-line``) in
+every Verilator run of ``make test``: the top-level tests, their runs from a
+random start state and the unit testbenches. ``make coverage`` merges the
+data with ``verilator_coverage`` and reports it with
+``dv/coverage/report.py``. It fails when the data of a run is missing or
+older than the binary that wrote it, and it counts only the RTL under
+``rtl/``, not the checkers, cover points or testbench.
+
+The figures are counted per module source, over every instance. A line is
+hit when a coverage point that starts on it or spans it was hit, which is
+also how ``verilator_coverage`` counts lines. A branch is one arm as
+Verilator records it: the two arms of an if (the else also when it is
+absent from the source), each arm of an if-else-if chain, each case item
+and each arm of a conditional operator. Straight-line blocks count as lines
+only. Because combinational logic is evaluated whenever an input changes,
+an arm of a combinational conditional can count as hit without a
+transaction behind it, so the cover points of section 3 carry the
+transaction-level targets.
+
+The target is 90 % of lines and 90 % of branches over the whole design. The
+figures per unit are listed below, as ``make coverage`` reported them at
+seed 1 from 37 top-level tests, their runs from a random start state and the
+two unit testbenches, 76 runs in all.
+
+=================== =============== ======== ================ ========
+Unit                Lines hit       Line %   Branches hit     Branch %
+=================== =============== ======== ================ ========
+ahs_bank_router     151 of 151      100.0    58 of 58         100.0
+ahs_bucket_store    178 of 178      100.0    60 of 60         100.0
+ahs_ctrl_status     185 of 185      100.0    78 of 78         100.0
+ahs_dc_ram          3 of 3          100.0    2 of 2           100.0
+ahs_epoch_fifo      20 of 20        100.0    18 of 18         100.0
+ahs_hit_filter      21 of 21        100.0    7 of 7           100.0
+ahs_link_cdc        42 of 42        100.0    16 of 16         100.0
+ahs_link_regs       107 of 107      100.0    65 of 65         100.0
+ahs_link_rx         214 of 214      100.0    97 of 97         100.0
+ahs_readout_seq     214 of 216      99.1     114 of 119       95.8
+ahs_reset_sync      7 of 7          100.0    2 of 2           100.0
+ahs_run_ctrl        61 of 61        100.0    23 of 23         100.0
+ahs_seq_read        64 of 64        100.0    27 of 27         100.0
+ahs_seq_time        52 of 52        100.0    21 of 21         100.0
+ahs_slice_packer    281 of 281      100.0    95 of 95         100.0
+ahs_sp_ram          8 of 8          100.0    4 of 4           100.0
+ahs_sync_bit        7 of 7          100.0    2 of 2           100.0
+ahs_tick_sync       30 of 30        100.0    9 of 9           100.0
+ahs_ts_ext          66 of 66        100.0    25 of 25         100.0
+ahs_xing_ctrl       89 of 89        100.0    32 of 32         100.0
+Total               1800 of 1802    99.9     755 of 760       99.3
+=================== =============== ======== ================ ========
+
+The exclusions are kept with their reasons in ``dv/coverage/exclusions.tsv``
+and are matched by the text of the source line, so they follow the line
+when the file changes. An exclusion that matches nothing fails the run. The
+exclusions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 56
+
+   * - Unit
+     - Arm
+     - Reason
+   * - ahs_sync_bit
+     - reset arm
+     - Every instance ties its reset input high and clears through its clear
+       input, so the reset arm never runs.
+   * - ahs_ctrl_status
+     - saturation
+     - A 32-bit statistics counter saturates after 2^32 events, more than
+       9 s of sort clocks.
+   * - ahs_link_regs
+     - saturation
+     - A 32-bit statistics counter saturates after 2^32 events, more than
+       34 s of link clocks.
+   * - ahs_slice_packer
+     - saturation
+     - A 32-bit trailer drop count saturates after 2^32 drops between two
+       trailers, more than 9 s of sort clocks.
+   * - ahs_seq_read
+     - saturation
+     - The 32-bit skipped count saturates after 2^32 skipped buckets, a
+       stall of more than 137 s.
+   * - ahs_link_rx
+     - LOCK_FRAMES above 4
+     - LOCK_CFG clamps LOCK_FRAMES to 1 to 4 on write, so the receiver never
+       sees a larger value.
+   * - ahs_readout_seq
+     - state default
+     - The state register only holds the named states, so the default item
+       for the unused encodings is never taken.
+   * - ahs_readout_seq
+     - command default
+     - A marker carries the code of an accepted command, and code 0 is never
+       accepted.
+   * - ahs_readout_seq
+     - flush clamp
+     - Hits are stored only below P + BUCKETS and C is never below P, so a
+       flush never spans BUCKETS buckets and the clamp never acts.
+
+5 Gaps
+======
+
+The behaviour below is not reached at seed 1, so its lines, branches or
+cover points are missed. Each row gives the stimulus at the ports that would
+reach it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 52 14
+
+   * - Behaviour
+     - Stimulus
+     - Section
+   * - A hit that passes the first window check and meets the close of its
+       own bucket at the bank, at the top level (c_close_meets_hit and
+       c_drop_late_recheck are hit in tb_store only)
+     - Not produced by close_race, corners or unwrap_race. Hits of bucket C
+       held in front of their bank when C closes, for example while the
+       bank takes a burst of committed 16-hit frames on all its links
+     - 7.3
+   * - A full ring whose close target falls back
+     - LATENESS raised while the ring is full and closes are overdue, then
+       the output released
+     - 8.3, 11.2
+   * - A sequencer step that waits for a bank
+     - A barrier, a flush or the end of a full-ring stall while a bank takes
+       a burst of committed 16-hit frames on all its links with a bucket
+       read pending
+     - 6.4, 8.2
+   * - A RUN_START barrier right after a reset
+     - RUN_START completing within a few sort clocks of the time base
+       becoming valid after a reset of either domain
+     - 8.5, 12.2
+
+6 Formal Proofs
+===============
+
+The proofs run with SymbiYosys on the formal build (2 links, 2 banks, 8
+buckets, 4 slots). The property modules, the proof scripts and the
+environment of the crossing proof are kept in ``formal/``. ``make formal``
+runs every proof of the list below, two at a time, and prints one line per
+proof with its result and kind. A proof passes only when the proof tool
+ends with PASS, so a failed, undecided or erroring proof, or one that runs
+past its time limit of 400 s, fails the target.
+
+6.1 Proofs
+----------
+
+The proofs, the units they take and their kinds are listed below. A proof
+by induction holds in every reachable state. A bounded proof holds on every
+trace from reset up to the stated number of sort clocks (solver steps for
+the crossing, where both clocks and the reset pins change at any step).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 16 20
+
+   * - Proof
+     - Property
+     - Unit
+     - Kind
+   * - store:fill
+     - No fill counter of the store, nor any pipeline copy of one or a
+       returned count, exceeds SLOTS.
+     - ahs_bucket_store
+     - induction, depth 4
+   * - store:count
+     - Hits written into the bank equal the hits held in its buckets plus
+       those read out into the lane, so the store loses and creates no hit.
+     - ahs_bucket_store
+     - induction, depth 6
+   * - store:progress
+     - With the lanes drained, a read command is finished within
+       2 x SLOTS + 6 = 14 sort clocks, whatever the router stream does.
+     - ahs_bucket_store
+     - induction, depth 20
+   * - router_track:formal_build
+     - One tracked hit taken by the router leaves it exactly once, as a
+       HIT or LOST operation, or is dropped as late. No other stage or FIFO
+       entry carries its entry, and the credit count equals the operations
+       held.
+     - ahs_bank_router, 1 lane
+     - induction, depth 6
+   * - router_track:two_lanes
+     - As above, with two lanes under round-robin arbitration.
+     - ahs_bank_router, 2 lanes
+     - induction, depth 6
+   * - xing_reset:single
+     - From any state at power-up with both resets asserted, and then any
+       reset of one domain at any step, no transfer is accepted at either
+       side of the FIFO from the end of the reaction window (3 clocks of
+       that side after the pin falls) until both halves have been cleared
+       after the last pin rose. Once released, the reader sees only entries
+       committed since the clear, and the writer never passes the reader.
+     - ahs_xing_ctrl, ahs_link_cdc
+     - bounded, depth 52 steps
+   * - xing_reset:overlap
+     - As above, with both reset pins free after power-up, so the two
+       resets can overlap or pulse together.
+     - ahs_xing_ctrl, ahs_link_cdc
+     - bounded, depth 52 steps
+   * - xing_reset:settle
+     - After the last reset pin rises, both halves are cleared and both
+       holds released within 110 steps (55 sort clocks or about 18 link
+       clocks at the clock periods of section 6.2). A bound of 110 steps
+       fails.
+     - ahs_xing_ctrl, ahs_link_cdc
+     - bounded, depth 180 steps
+   * - sort_core:accounting
+     - At every idle and flushed point, hits taken by the routers equal
+       hits taken by the packer plus the late, quota and overflow drops.
+       One tracked hit is never taken by the packer or dropped more often
+       than it was accepted, and exactly once by an idle point. A read
+       command is issued only for a bucket that every store has closed and
+       that is below C. Slice descriptors leave in strictly increasing
+       sequence order, and within an epoch in strictly increasing bucket
+       order.
+     - ahs_top, sort domain
+     - bounded, depth 26
+   * - sort_core:reach
+     - The first read command (step 22) and the first slice descriptor
+       (step 25) are reached within the depth of sort_core:accounting.
+     - ahs_top, sort domain
+     - cover, depth 26
+
+6.2 Abstractions and Assumptions
+--------------------------------
+
+Every proof starts with its reset asserted in the first cycle. The other
+inputs of a unit are free in every cycle unless an assumption below
+constrains them. Each assumption is an ``assume`` statement in the file
+named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Proof
+     - Abstraction and assumptions
+   * - store
+     - None for the fill counters and the count. For progress, lane_ready is held high
+       (``formal/ahs_store_fv.sv``). The SRAM wrapper takes its flop array
+       at this size, so the RAM is exact.
+   * - router_track
+     - The tracked entry, a free constant, is taken at most once
+       (``formal/ahs_router_fv.sv``). Tokens, QUOTA and the store's ready
+       are free.
+   * - xing_reset
+     - Both clocks are free, each half period lasting 1 to 4 steps, so
+       either clock can be up to four times the other. Both reset pins
+       are low from the first step until each clock has had 6 rising
+       edges. In task single the pins are never low together afterwards.
+       The FIFO is built with 4 entries of 2 bits, because the handshake
+       and pointer logic do not depend on the depth or the data. For
+       settle the half periods are fixed at 3 steps (link) and 1 step
+       (sort) (``formal/ahs_xing_env.v``).
+   * - sort_core
+     - The crossings, the time synchronizer, the filters, the extenders,
+       the register block and the slice packer are cut points, and their
+       outputs are free but for these assumptions
+       (``formal/ahs_top_fv.sv``): the sort reset is asserted in the first
+       two cycles only, and the link domain never resets or holds the
+       crossing; the time base is valid, never jumps, and steps by 0 or 1
+       tick a cycle; LATENESS is 0 (its limit at 8 buckets) and QUOTA a
+       constant from 1 to SLOTS; a marker is held until released, carries
+       the same command and offset on every link, is RUN_START only when
+       idle and DRAIN only in a run; hits arrive only between a RUN_START
+       and a DRAIN marker, never while the link's marker waits, and never
+       early (at or beyond P + BUCKETS) nor more than 256 buckets below P;
+       the tracked entry is accepted at most once. Descriptor and lane ready are free.
+
+6.3 Assertions in Simulation
+----------------------------
+
+Each property is also a concurrent assertion in a bound checker, which runs
+in every simulation of ``make test``. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Property
+     - Checker
+     - Assertion
+   * - Accounting at idle
+     - ``rtl/sva/ahs_top_chk.sv``
+     - a_accounting, on the output stream, also stored equal to output
+   * - No read before close
+     - ``rtl/sva/ahs_top_chk.sv``
+     - a_read_after_close
+   * - Slice order, one slice per close
+     - ``rtl/sva/ahs_top_chk.sv``
+     - a_slice_order, a_no_extra_slice
+   * - Progress
+     - ``rtl/sva/ahs_top_chk.sv``
+     - a_progress, each slice's trailer within 2 x SLOTS + 32 sort clocks
+       (96 in the default build) of its close or of the trailer before it,
+       while the output has not stalled
+   * - Fill counters
+     - ``rtl/sva/ahs_store_fill_chk.sv``
+     - a_fill_within_slots
+   * - Crossing after a reset round
+     - ``rtl/sva/ahs_xing_fifo_chk.sv``
+     - a_reader_sees_committed, a_no_write_held, a_no_read_held
+
+6.4 Results and Limits
+----------------------
+
+The results of ``make formal`` are listed below, with the time of each
+proof. The whole target took 4 min 32 s on two cores (taskset -c 0,1) of a
+loaded machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 34 22
+
+   * - Proof
+     - Result
+     - Kind
+     - Time
+   * - router_track:formal_build
+     - pass
+     - induction, depth 6
+     - 5 s
+   * - router_track:two_lanes
+     - pass
+     - induction, depth 6
+     - 5 s
+   * - sort_core:accounting
+     - pass
+     - bounded, depth 26
+     - 163 s
+   * - sort_core:reach
+     - pass
+     - cover, depth 26
+     - 42 s
+   * - store:count
+     - pass
+     - induction, depth 6
+     - 48 s
+   * - store:fill
+     - pass
+     - induction, depth 4
+     - 2 s
+   * - store:progress
+     - pass
+     - induction, depth 20
+     - 7 s
+   * - xing_reset:overlap
+     - pass
+     - bounded, depth 52
+     - 61 s
+   * - xing_reset:settle
+     - pass
+     - bounded, depth 180
+     - 59 s
+   * - xing_reset:single
+     - pass
+     - bounded, depth 52
+     - 76 s
+
+On the earlier crossing handshake, which loaded HOLD at once whenever both
+resets were seen, xing_reset:single fails at step 48. A link reset and a
+sort reset one step apart reach the sort side together while the link side
+still echoes the previous round, the leader advances the new round on
+those old echoes, and the reader is released with a stale entry visible.
+The handshake now leaves a HOLD loaded by both resets only after 24 quiet
+sort clocks.
+
+The proofs leave these parts open:
+
+* The sort-domain proof is bounded at 26 sort clocks. The RUN_START
+  barrier takes the first 15, so the proof covers the first read command
+  and descriptor but no hit reaches a lane within the depth. Accounting,
+  the tracked hit and slice order are therefore proved formally only for
+  the router and the store (by induction) and on the control path of the
+  first slices.
+  The full properties are checked in simulation only.
+* Progress is proved for the store's read engine only. The time from a
+  close to its read command and the slice packer's share of the latency
+  are checked in simulation (a_progress).
+* The slice packer, the filters, the extenders and the link receivers are
+  in no proof. Link-domain resets, sort resets after the start and an
+  invalid time base are outside the sort-domain proof.
+* The crossing proofs are bounded. The settling bound is shown at one
+  clock ratio (3 to 1) only.
+
+7 Run Times
+===========
+
+Continuous integration runs lint, test, elab, mutants, coverage and formal
+and aims at half an hour on a two-core machine. The times below were
+measured with ``taskset -c 0,1 make TARGET JOBS=2`` on a shared eight-core
+machine that carried other work at the same time (load 15 to 22), so they
+are expected to be longer than on a dedicated machine. The CPU time is the
+sum over both cores. The test target was timed with 31 top-level tests, the
+others on the previously committed RTL with the cover points and 19 tests.
+
+========= ========= ======== =================================================
+Target    Wall (s)  CPU (s)  Content
+========= ========= ======== =================================================
+test      1,018     1,258    31 top-level tests in both simulators, all 31
+                             from a random start state in Verilator and 5 in
+                             the four-state simulator, 12 end-build runs, unit
+                             testbenches, register header
+coverage  5         2        Merge and report of 40 runs (19 tests)
+lint      71        38       Eight builds in Verilator and slang, format check
+elab      19        7        Eight builds
+mutants   351       245      30 mutants
+========= ========= ======== =================================================
+
+The formal proofs were not timed here. The end builds run in the four-state
+simulator only. A Verilator build of one end build took 260 s on two cores
+(16 links), so the six end builds in Verilator would add about 25 minutes
+and do not fit the budget.
