@@ -102,8 +102,9 @@ loaded with HOLD, which gives a known state from power-up. A load can cut a
 round short while its echoes are still in the synchronizers, and those
 echoes would walk the new round through CLEAR and RELEASE before the link
 half has been cleared again. The leader therefore leaves HOLD only 24 sort
-clocks after a load that changed its phase, longer than an echo can lag the
-phase (four link clocks and three sort clocks).
+clocks after the load ends, longer than an echo can lag the phase (four link
+clocks and three sort clocks). The count restarts on every load cycle, so it
+is known from power-up even in a gate-level simulation started from X.
 
 A link-domain reset also empties the sort-side stages behind each FIFO. In
 the cycle that the FIFO read side starts to hold, the filter register and

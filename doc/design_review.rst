@@ -192,11 +192,12 @@ testbenches.
        half is released before the link half has been cleared again, and the
        reader replays a stale entry.
      - high
-     - After a load of HOLD that changed its phase, the leader leaves HOLD
-       only 24 sort clocks later, longer than an echo can lag the phase, so
-       every echo it then acts on belongs to the new round.
-     - crossing proof (formal, tasks single and overlap), tb_cdc,
-       reset_link, reset_sort
+     - After a load of HOLD, the leader leaves HOLD only 24 sort clocks
+       after the load ends, longer than an echo can lag the phase, so every
+       echo it then acts on belongs to the new round. The wait restarts on
+       every load cycle, so it is known from X in a netlist too.
+     - crossing proof (formal, tasks single, overlap and settle), tb_cdc,
+       reset_link, reset_sort, gate-level reset from X (make gates)
    * - R-22
      - Software issues TS_RESET and RUN_START as soon as ``run_cmd_ready``
        rises after a link-domain reset. If the barrier were taken during the
@@ -239,3 +240,13 @@ testbenches.
        once every link holds its marker. The specification states it (12.1).
      - reset_link, a_reset_silent (no marker offered while the link domain
        is in reset)
+   * - R-26
+     - A DRAIN barrier is taken, the output is stalled, and a link-domain
+       reset comes before the flush ends. At its end the flush releases the
+       markers of the DRAIN, which the link side has already dropped, so it
+       takes the markers of the TS_RESET accepted after the reset. That
+       barrier is never acted on and ``run_cmd_ready`` stays low.
+     - high
+     - A barrier that meets a link-domain reset finishes its flush, and for
+       a TS_RESET its epoch step, but releases no markers.
+     - reset_link_barrier, a_cancel_no_release, a_reset_leave

@@ -92,14 +92,16 @@ transfer while the logic behind it is in reset. The effects of a reset of
 one domain alone are given in section 12.
 
 A domain learns of the other domain's reset through a synchronizer, so the
-timing at the ports is bounded as below. A transfer that a port accepts
+timing at the ports is bounded as below. The first two bounds allow one
+clock for a synchronizer flop that resolves late, and without that they
+are met one clock earlier. A transfer that a port accepts
 inside the reaction window is cancelled as section 12.4 states.
 
 =============================================== ==============================
 Event                                           Bound
 =============================================== ==============================
-Either reset pin falls, ``run_cmd_ready`` low   within 3 link clocks
-Either reset pin falls, link-domain register    within 3 sort clocks
+Either reset pin falls, ``run_cmd_ready`` low   within 4 link clocks
+Either reset pin falls, link-domain register    within 4 sort clocks
 access answers PSLVERR
 Later reset pin rises, ``run_cmd_ready`` may    8 to 14 link clocks after it,
 rise                                            8 to 20 after resets seen

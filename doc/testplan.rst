@@ -84,6 +84,9 @@ close_race          Hits meeting the close of their bucket on every link, with
                     sort clock jitter
 six_ts_reset        Six timestamp resets under a stalled output, an epoch that
                     closes no bucket, a sixth pending epoch that waits
+ts_reset_burst      Five timestamp resets 400 ns apart behind a stalled output,
+                    hits recorded two epochs back, fifo overflow behind a
+                    waiting barrier
 stat_clear          Statistics cleared per link between two runs
 stat_clear_run      Statistics cleared during runs, also in a cycle with events
 link_enable         A link disabled between two runs, relock once enabled

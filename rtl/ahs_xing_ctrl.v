@@ -210,11 +210,10 @@ module ahs_xing_ctrl (
         // power-up (the link side follows through its view of the phase).
         // Echoes of the round that a load cuts short can still be in the
         // synchronizers and would walk the new round through CLEAR and
-        // RELEASE, so HOLD is left only QUIET_CYCLES clocks after a load
-        // that changed the phase. That covers four link clocks and three
-        // sort clocks, the longest time an echo can lag the phase, up to a
-        // clock ratio of five. Outside this case the phase only moves
-        // forward.
+        // RELEASE, so HOLD is left only QUIET_CYCLES clocks after the load
+        // ends. That covers four link clocks and three sort clocks, the
+        // longest time an echo can lag the phase, up to a clock ratio of
+        // five. Outside this case the phase only moves forward.
         if (sort_force) begin
             sort_phase_next = PHASE_HOLD;
         end
@@ -227,10 +226,11 @@ module ahs_xing_ctrl (
         sort_sees_next = sort_other_reset | (sort_sees_q & sort_hold_next);
     end
 
-    // A shift register rather than a counter, so it fills with ones from
-    // any first value, an unknown one included
+    // Emptied on every load cycle, whatever the phase. A test on the phase
+    // here is unknown at power-up in a gate netlist, and the unknown then
+    // outlasts a short load and stalls the handshake.
     always @(posedge sort_clk) begin
-        if (sort_force && (sort_phase != PHASE_HOLD)) begin
+        if (sort_force) begin
             sort_quiet <= {QUIET_CYCLES{1'b0}};
         end else begin
             sort_quiet <= {sort_quiet[QUIET_CYCLES-2:0], 1'b1};
