@@ -753,8 +753,15 @@ endtask
 task automatic test_regs();
   bit [31:0] v;
   int        lb;
+  int        link_edges;
   defaults();
   reset_all();
+
+  // reset_all returns 8 link clocks after the later pin rose
+  link_edges = 8;
+  fork
+    forever @(posedge link_clk) link_edges++;
+  join_none
 
   // Reset values
   reg_expect(AHS_REG_ID, AHS_ID_VALUE, '1, "ID");
@@ -770,6 +777,15 @@ task automatic test_regs();
   reg_expect(AHS_REG_RING_FILL, 0, '1, "RING_FILL reset");
   reg_expect(AHS_REG_EPOCH, 0, '1, "EPOCH reset");
   reg_expect(AHS_REG_STAT_CLR_S, 0, '1, "STAT_CLR_S reads");
+
+  // Link-domain registers answer once STATUS bit 3 clears, within 20 link
+  // clocks of a release after both resets (section 2.2)
+  do begin
+    reg_read(AHS_REG_STATUS, v);
+  end while (v[3] && link_edges < 64);
+  disable fork;
+  check(!v[3] && link_edges <= 20,
+        $sformatf("link-domain registers ready %0d link clocks after the reset", link_edges));
   reg_expect(AHS_REG_LINK_ENABLE, (1 << LINKS) - 1, '1, "LINK_ENABLE reset");
   reg_expect(AHS_REG_LOCK_CFG, 32'h432, '1, "LOCK_CFG reset");
   reg_expect(AHS_REG_EPOCH_EXPECT, 0, '1, "EPOCH_EXPECT reset");
