@@ -154,6 +154,53 @@ test-unit:
 	done; exit $$status
 
 # ----------------------------------------------------------------------------
+# Track finder (ahs_tf_top): lint, elaboration and tests
+# ----------------------------------------------------------------------------
+TF_TOP       := ahs_tf_top
+TF_RTL_F     := rtl/tf/ahs_tf.f
+TF_SVA       := $(sort $(wildcard rtl/tf/sva/*.sv))
+TF_TB_F      := dv/tf/tb/tb.f
+TF_END_BUILDS := H=16 H=64 LINKS=4 LINKS=16 OUT_DEPTH=32 OUT_DEPTH=128
+TF_BUILDS    := default $(TF_END_BUILDS)
+
+# Top-level tests of the track finder, run in both simulators
+TF_TESTS     :=
+
+# Tests run again from a random start state of the design in both simulators
+TF_RANDOM_TESTS :=
+
+# Tests run at every end build, in both simulators
+TF_END_TESTS :=
+
+# Failing tests kept in the suite; each one is listed in the README
+TF_KNOWN_FAIL :=
+
+.PHONY: tf-lint tf-elab tf-test
+
+tf-lint:
+	@for build in $(TF_BUILDS); do \
+	  echo "lint: tf $$build"; \
+	  verilator --lint-only -Wall $(WAIVERS) -f $(TF_RTL_F) --top-module $(TF_TOP) \
+	    $$(make -s --no-print-directory params-of BUILD_NAME=$$build) || exit 1; \
+	  slang $(filter-out +incdir%,$(shell cat $(TF_RTL_F))) -Irtl/tf/include \
+	    --top $(TF_TOP) -Werror=default -q $$(make -s --no-print-directory params-of BUILD_NAME=$$build) || exit 1; \
+	done
+	@for file in $(filter-out +incdir%,$(shell cat $(TF_RTL_F))); do \
+	  verible-verilog-format --indentation_spaces=4 --inplace=false $$file | diff -q $$file - > /dev/null \
+	    || { echo "lint: $$file is not in the Verible format"; exit 1; }; \
+	done
+	@echo "lint: tf passed"
+
+tf-elab:
+	@mkdir -p $(BUILD)/elab
+	@for build in $(TF_BUILDS); do \
+	  log=$(BUILD)/elab/tf_$$(tr ',=' '__' <<< $$build).log; \
+	  $(call elab_run,$(TF_TOP),$(TF_RTL_F) $$(make -s --no-print-directory params-of BUILD_NAME=$$build),$$log) \
+	    && echo "elab: tf $$build" || { cat $$log; exit 1; }; \
+	done
+	@echo "elab: tf passed"
+
+# ----------------------------------------------------------------------------
 # Coverage of the RTL from the Verilator runs of make test
 # ----------------------------------------------------------------------------
 # Each run's data must exist and be newer than the binary that wrote it. A

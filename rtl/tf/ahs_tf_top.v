@@ -1,0 +1,343 @@
+// ============================================================================
+// ahs_tf_top.v : triplet track finder and fitter top level
+// ============================================================================
+module ahs_tf_top #(
+    parameter LINKS     = 12,
+    parameter H         = 32,
+    parameter OUT_DEPTH = 64
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    // slices in
+    input  wire         s_axis_tvalid,
+    output wire         s_axis_tready,
+    input  wire [255:0] s_axis_tdata,
+    input  wire [ 31:0] s_axis_tkeep,
+    input  wire         s_axis_tlast,
+    input  wire [  1:0] s_axis_tuser,
+    // track packets out
+    output wire         m_axis_tvalid,
+    input  wire         m_axis_tready,
+    output wire [255:0] m_axis_tdata,
+    output wire [ 31:0] m_axis_tkeep,
+    output wire         m_axis_tlast,
+    output wire [  1:0] m_axis_tuser,
+    // APB4
+    input  wire         apb_psel,
+    input  wire         apb_penable,
+    input  wire         apb_pwrite,
+    input  wire [ 11:0] apb_paddr,
+    input  wire [ 31:0] apb_pwdata,
+    input  wire [  3:0] apb_pstrb,
+    input  wire [  2:0] apb_pprot,
+    output wire [ 31:0] apb_prdata,
+    output wire         apb_pready,
+    output wire         apb_pslverr
+);
+
+    `include "ahs_tf_defs.vh"
+
+    localparam HIT_LANES = 2;
+
+    // =========================================================================
+    // Reset
+    // =========================================================================
+    wire rst_sync_n;
+
+    ahs_reset_sync u_reset_sync (
+        .clk      (clk),
+        .rst_raw_n(rst_n),
+        .rst_n    (rst_sync_n)
+    );
+
+    // =========================================================================
+    // Nets between units
+    // =========================================================================
+    // settings
+    wire                                cfg_enable;
+    wire [         AHS_TF_CHARGE_W-1:0] cfg_charge;
+    wire [             AHS_TF_WT_W-1:0] cfg_wt;
+    wire [            AHS_TF_WIN_W-1:0] cfg_wp_in;
+    wire [            AHS_TF_WIN_W-1:0] cfg_wz_in;
+    wire [            AHS_TF_WIN_W-1:0] cfg_wp_out;
+    wire [            AHS_TF_WIN_W-1:0] cfg_wz_out;
+    wire [            AHS_TF_CUT_W-1:0] cfg_kappa_max;
+    wire [            AHS_TF_CUT_W-1:0] cfg_dz_max;
+    wire [           AHS_TF_CAND_W-1:0] cfg_cand_max;
+
+    // geometry table access
+    wire                                geo_wr_en;
+    wire [           AHS_TF_LINK_W-1:0] geo_wr_link;
+    wire [                         2:0] geo_wr_index;
+    wire [                        31:0] geo_wr_data;
+    wire [                         3:0] geo_wr_strb;
+    wire [           AHS_TF_LINK_W-1:0] geo_rd_link;
+    wire [                         2:0] geo_rd_index;
+    wire [                        31:0] geo_rd_data;
+
+    // receiver to geometry
+    wire [               HIT_LANES-1:0] rx_hit_valid;
+    wire [ HIT_LANES*AHS_TF_WORD_W-1:0] rx_hit_word;
+    wire                                rx_start;
+    wire [          AHS_TF_EPOCH_W-1:0] rx_start_epoch;
+    wire [         AHS_TF_BUCKET_W-1:0] rx_start_bucket;
+    wire [           AHS_TF_SKIP_W-1:0] rx_start_skipped;
+    wire [            AHS_TF_SEQ_W-1:0] rx_start_seq;
+    wire                                rx_start_adjacent;
+    wire                                rx_commit;
+    wire                                rx_commit_lost;
+    wire                                rx_discard;
+    wire [        AHS_TF_FMT_KINDS-1:0] rx_fmt_error;
+    wire                                rx_idle;
+
+    // geometry to store
+    wire [               HIT_LANES-1:0] gh_valid;
+    wire [HIT_LANES*AHS_TF_LAYER_W-1:0] gh_layer;
+    wire [HIT_LANES*AHS_TF_COORD_W-1:0] gh_x;
+    wire [HIT_LANES*AHS_TF_COORD_W-1:0] gh_y;
+    wire [HIT_LANES*AHS_TF_COORD_W-1:0] gh_z;
+    wire [  HIT_LANES*AHS_TF_PHI_W-1:0] gh_phi;
+    wire [ HIT_LANES*AHS_TF_WORD_W-1:0] gh_word;
+    wire [               HIT_LANES-1:0] gh_unused;
+    wire                                gs_start;
+    wire [          AHS_TF_EPOCH_W-1:0] gs_start_epoch;
+    wire [         AHS_TF_BUCKET_W-1:0] gs_start_bucket;
+    wire [           AHS_TF_SKIP_W-1:0] gs_start_skipped;
+    wire [            AHS_TF_SEQ_W-1:0] gs_start_seq;
+    wire                                gs_start_adjacent;
+    wire                                gs_commit;
+    wire                                gs_commit_lost;
+    wire                                gs_discard;
+
+    // store to receiver and registers
+    wire                                st_slot_ready;
+    wire                                st_commit;
+    wire [        3*AHS_TF_TAKEN_W-1:0] st_commit_taken;
+    wire [          3*AHS_TF_CNT_W-1:0] st_commit_drop;
+    wire [            AHS_TF_CNT_W-1:0] st_commit_unused;
+    wire [                         5:0] st_slot_state;
+    wire                                core_idle;
+
+    // enumerator events
+    wire                                ev_seed;
+    wire                                ev_cand;
+    wire [            AHS_TF_CNT_W-1:0] ev_cap_drops;
+
+    // enumerator and store to fit
+    wire                                fi_valid;
+    wire [                         1:0] fi_kind;
+    wire [         3*AHS_TF_WORD_W-1:0] fi_word;
+    wire [                         2:0] fi_prev;
+    wire [        3*AHS_TF_COORD_W-1:0] fi_x;
+    wire [        3*AHS_TF_COORD_W-1:0] fi_y;
+    wire [        3*AHS_TF_COORD_W-1:0] fi_z;
+    wire [           AHS_TF_STEP_W-1:0] fi_step;
+
+    // fit to output
+    wire                                fo_valid;
+    wire [                         1:0] fo_kind;
+    wire [         3*AHS_TF_WORD_W-1:0] fo_word;
+    wire [                         2:0] fo_prev;
+    wire [            AHS_TF_FIT_W-1:0] fo_kappa;
+    wire [            AHS_TF_FIT_W-1:0] fo_tanl;
+    wire [            AHS_TF_FIT_W-1:0] fo_dz;
+    wire [           AHS_TF_STEP_W-1:0] fo_step;
+    wire                                fit_credit;
+    wire [       AHS_TF_REJ_CAUSES-1:0] ev_reject;
+    wire                                ev_track;
+    wire                                fit_idle;
+
+    // output to enumerator
+    wire                                out_credit;
+
+    // =========================================================================
+    // Slice receiver
+    // =========================================================================
+    ahs_tf_slice_rx u_slice_rx (
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .s_axis_tvalid    (s_axis_tvalid),
+        .s_axis_tready    (s_axis_tready),
+        .s_axis_tdata     (s_axis_tdata),
+        .s_axis_tkeep     (s_axis_tkeep),
+        .s_axis_tlast     (s_axis_tlast),
+        .s_axis_tuser     (s_axis_tuser),
+        .cfg_enable       (cfg_enable),
+        .st_slot_ready    (st_slot_ready),
+        .rx_hit_valid     (rx_hit_valid),
+        .rx_hit_word      (rx_hit_word),
+        .rx_start         (rx_start),
+        .rx_start_epoch   (rx_start_epoch),
+        .rx_start_bucket  (rx_start_bucket),
+        .rx_start_skipped (rx_start_skipped),
+        .rx_start_seq     (rx_start_seq),
+        .rx_start_adjacent(rx_start_adjacent),
+        .rx_commit        (rx_commit),
+        .rx_commit_lost   (rx_commit_lost),
+        .rx_discard       (rx_discard),
+        .rx_fmt_error     (rx_fmt_error),
+        .rx_idle          (rx_idle)
+    );
+
+    // =========================================================================
+    // Geometry lanes
+    // =========================================================================
+    ahs_tf_geom #(
+        .LINKS(LINKS)
+    ) u_geom (
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .geo_wr_en        (geo_wr_en),
+        .geo_wr_link      (geo_wr_link),
+        .geo_wr_index     (geo_wr_index),
+        .geo_wr_data      (geo_wr_data),
+        .geo_wr_strb      (geo_wr_strb),
+        .geo_rd_link      (geo_rd_link),
+        .geo_rd_index     (geo_rd_index),
+        .geo_rd_data      (geo_rd_data),
+        .rx_hit_valid     (rx_hit_valid),
+        .rx_hit_word      (rx_hit_word),
+        .rx_start         (rx_start),
+        .rx_start_epoch   (rx_start_epoch),
+        .rx_start_bucket  (rx_start_bucket),
+        .rx_start_skipped (rx_start_skipped),
+        .rx_start_seq     (rx_start_seq),
+        .rx_start_adjacent(rx_start_adjacent),
+        .rx_commit        (rx_commit),
+        .rx_commit_lost   (rx_commit_lost),
+        .rx_discard       (rx_discard),
+        .gh_valid         (gh_valid),
+        .gh_layer         (gh_layer),
+        .gh_x             (gh_x),
+        .gh_y             (gh_y),
+        .gh_z             (gh_z),
+        .gh_phi           (gh_phi),
+        .gh_word          (gh_word),
+        .gh_unused        (gh_unused),
+        .gs_start         (gs_start),
+        .gs_start_epoch   (gs_start_epoch),
+        .gs_start_bucket  (gs_start_bucket),
+        .gs_start_skipped (gs_start_skipped),
+        .gs_start_seq     (gs_start_seq),
+        .gs_start_adjacent(gs_start_adjacent),
+        .gs_commit        (gs_commit),
+        .gs_commit_lost   (gs_commit_lost),
+        .gs_discard       (gs_discard)
+    );
+
+    // =========================================================================
+    // Hit store, seed scan and pair enumerator
+    // =========================================================================
+    // CORE-BEGIN: store, scan and enumerator instances and the nets between
+    // them. The ports above and below this block are fixed.
+    // CORE-END
+
+    // =========================================================================
+    // Helix fit
+    // =========================================================================
+    ahs_tf_fit u_fit (
+        .clk       (clk),
+        .rst_n     (rst_sync_n),
+        .fi_valid  (fi_valid),
+        .fi_kind   (fi_kind),
+        .fi_word   (fi_word),
+        .fi_prev   (fi_prev),
+        .fi_x      (fi_x),
+        .fi_y      (fi_y),
+        .fi_z      (fi_z),
+        .fi_step   (fi_step),
+        .fo_valid  (fo_valid),
+        .fo_kind   (fo_kind),
+        .fo_word   (fo_word),
+        .fo_prev   (fo_prev),
+        .fo_kappa  (fo_kappa),
+        .fo_tanl   (fo_tanl),
+        .fo_dz     (fo_dz),
+        .fo_step   (fo_step),
+        .fit_credit(fit_credit),
+        .ev_reject (ev_reject),
+        .ev_track  (ev_track),
+        .fit_idle  (fit_idle)
+    );
+
+    // =========================================================================
+    // Track packets
+    // =========================================================================
+    ahs_tf_track_out #(
+        .OUT_DEPTH(OUT_DEPTH)
+    ) u_track_out (
+        .clk          (clk),
+        .rst_n        (rst_sync_n),
+        .fo_valid     (fo_valid),
+        .fo_kind      (fo_kind),
+        .fo_word      (fo_word),
+        .fo_prev      (fo_prev),
+        .fo_kappa     (fo_kappa),
+        .fo_tanl      (fo_tanl),
+        .fo_dz        (fo_dz),
+        .fo_step      (fo_step),
+        .out_credit   (out_credit),
+        .m_axis_tvalid(m_axis_tvalid),
+        .m_axis_tready(m_axis_tready),
+        .m_axis_tdata (m_axis_tdata),
+        .m_axis_tkeep (m_axis_tkeep),
+        .m_axis_tlast (m_axis_tlast),
+        .m_axis_tuser (m_axis_tuser)
+    );
+
+    // =========================================================================
+    // Registers and counters
+    // =========================================================================
+    ahs_tf_regs #(
+        .LINKS    (LINKS),
+        .H        (H),
+        .OUT_DEPTH(OUT_DEPTH)
+    ) u_regs (
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .apb_psel        (apb_psel),
+        .apb_penable     (apb_penable),
+        .apb_pwrite      (apb_pwrite),
+        .apb_paddr       (apb_paddr),
+        .apb_pwdata      (apb_pwdata),
+        .apb_pstrb       (apb_pstrb),
+        .apb_pprot       (apb_pprot),
+        .apb_prdata      (apb_prdata),
+        .apb_pready      (apb_pready),
+        .apb_pslverr     (apb_pslverr),
+        .cfg_enable      (cfg_enable),
+        .cfg_charge      (cfg_charge),
+        .cfg_wt          (cfg_wt),
+        .cfg_wp_in       (cfg_wp_in),
+        .cfg_wz_in       (cfg_wz_in),
+        .cfg_wp_out      (cfg_wp_out),
+        .cfg_wz_out      (cfg_wz_out),
+        .cfg_kappa_max   (cfg_kappa_max),
+        .cfg_dz_max      (cfg_dz_max),
+        .cfg_cand_max    (cfg_cand_max),
+        .geo_wr_en       (geo_wr_en),
+        .geo_wr_link     (geo_wr_link),
+        .geo_wr_index    (geo_wr_index),
+        .geo_wr_data     (geo_wr_data),
+        .geo_wr_strb     (geo_wr_strb),
+        .geo_rd_link     (geo_rd_link),
+        .geo_rd_index    (geo_rd_index),
+        .geo_rd_data     (geo_rd_data),
+        .rx_idle         (rx_idle),
+        .core_idle       (core_idle),
+        .fit_idle        (fit_idle),
+        .st_slot_state   (st_slot_state),
+        .rx_commit       (rx_commit),
+        .rx_fmt_error    (rx_fmt_error),
+        .st_commit       (st_commit),
+        .st_commit_taken (st_commit_taken),
+        .st_commit_drop  (st_commit_drop),
+        .st_commit_unused(st_commit_unused),
+        .ev_seed         (ev_seed),
+        .ev_cand         (ev_cand),
+        .ev_cap_drops    (ev_cap_drops),
+        .ev_reject       (ev_reject),
+        .ev_track        (ev_track)
+    );
+
+endmodule
