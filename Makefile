@@ -200,6 +200,22 @@ tf-elab:
 	done
 	@echo "elab: tf passed"
 
+# Synthesis of the default build, or of one unit with UNIT=module, at 450 MHz
+TF_SYN_ENV = SYN_TOP=$(or $(UNIT),$(TF_TOP)) SYN_FILES=$(TF_RTL_F) SYN_SDC=syn/ahs_tf_top.sdc SYN_CLOCKS=clk
+TF_SYN_DIR = $(BUILD)/tf_synth/$(or $(UNIT),$(TF_TOP))
+
+.PHONY: tf-synth tf-synth-unit
+tf-synth-unit: tf-synth
+tf-synth:
+	@mkdir -p $(TF_SYN_DIR)
+	$(TF_SYN_ENV) $(call synth_run,$(TF_SYN_DIR),$(TF_SYN_DIR)/synth.log) || (tail -40 $(TF_SYN_DIR)/synth.log; exit 1)
+	@slack=$$(grep -m1 -Eo '^ *-?[0-9.]+ +slack' $(TF_SYN_DIR)/setup_clk.rpt | awk '{print $$1}'); \
+	  [ -n "$$slack" ] || { echo "synth: no slack found for clk"; exit 1; }; \
+	  echo "worst setup slack clk: $$slack ps"; \
+	  echo "worst setup slack by unit, clk (ps):"; \
+	  set -o pipefail; $(call unit_slack,$(TF_SYN_DIR)/endpoints_clk.rpt) || exit 1
+	@grep -m1 -E '^ +[0-9]+ +[0-9.]+ cells' $(TF_SYN_DIR)/cells.rpt | awk '{print "cells:", $$1, "area:", $$2}'
+
 # ----------------------------------------------------------------------------
 # Coverage of the RTL from the Verilator runs of make test
 # ----------------------------------------------------------------------------

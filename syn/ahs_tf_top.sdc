@@ -1,0 +1,30 @@
+# ============================================================================
+# ahs_tf_top.sdc : clock and port budgets of the track finder
+# ============================================================================
+# Also used for a single unit of the track finder, whose clock and reset
+# ports carry the same names.
+
+# ----------------------------------------------------------------------------
+# Clock (ps)
+# ----------------------------------------------------------------------------
+set period 2222
+
+create_clock -name clk -period $period [get_ports clk]
+
+# ----------------------------------------------------------------------------
+# Reset
+# ----------------------------------------------------------------------------
+# The reset pin is asynchronous and released through a synchronizer, so
+# timing starts at the synchronizer output.
+set_false_path -from [get_ports rst_n]
+
+# ----------------------------------------------------------------------------
+# Port budgets
+# ----------------------------------------------------------------------------
+set inputs  [remove_from_collection [all_inputs] [get_ports {clk}]]
+set outputs [all_outputs]
+
+set_input_delay  -max [expr {0.3 * $period}]  -clock clk $inputs
+set_input_delay  -min [expr {0.05 * $period}] -clock clk $inputs
+set_output_delay -max [expr {0.3 * $period}]  -clock clk $outputs
+set_output_delay -min [expr {0.0}]            -clock clk $outputs
