@@ -21,7 +21,7 @@ set_false_path -from [get_ports rst_n]
 # ----------------------------------------------------------------------------
 # Port budgets
 # ----------------------------------------------------------------------------
-set inputs  [remove_from_collection [all_inputs] [get_ports {clk}]]
+set inputs  [all_inputs -no_clocks]
 set outputs [all_outputs]
 
 set_input_delay  -max [expr {0.3 * $period}]  -clock clk $inputs
