@@ -286,9 +286,11 @@ module ahs_tf_geom #(
                     z_step_s1[lane*FIELD_W+:FIELD_W] <= z_product[AHS_TF_STEP_FRAC+:FIELD_W];
                     phi_step_s1[lane*FIELD_W+:FIELD_W] <= phi_product[AHS_TF_STEP_FRAC+:FIELD_W];
                 end
-                if (hit_valid_s1[lane]) begin
+                if (hit_valid_s1[lane] || hit_unused_s1[lane]) begin
                     hit_word_s2[lane*AHS_TF_WORD_W+:AHS_TF_WORD_W] <=
                         hit_word_s1[lane*AHS_TF_WORD_W+:AHS_TF_WORD_W];
+                end
+                if (hit_valid_s1[lane]) begin
                     hit_layer_s2[lane*AHS_TF_LAYER_W+:AHS_TF_LAYER_W] <=
                         hit_layer_s1[lane*AHS_TF_LAYER_W+:AHS_TF_LAYER_W];
                     x_s2[lane*FIELD_W+:FIELD_W] <= x0_s1[lane*FIELD_W+:FIELD_W] +
