@@ -4,6 +4,7 @@ rtl/ahs_dc_ram.v
 rtl/tf/ahs_tf_slice_rx.v
 rtl/tf/ahs_tf_geom.v
 rtl/tf/ahs_tf_hit_store.v
+rtl/tf/ahs_tf_popcount.v
 rtl/tf/ahs_tf_seed_scan.v
 rtl/tf/ahs_tf_pair_enum.v
 rtl/tf/ahs_tf_fit_rom.v

@@ -230,6 +230,241 @@ module ahs_tf_top #(
     // =========================================================================
     // CORE-BEGIN: store, scan and enumerator instances and the nets between
     // them. The ports above and below this block are fixed.
+    localparam INDEX_W = $clog2(H);
+    localparam FILL_W = INDEX_W + 1;
+
+    // step queue
+    wire                          sq_valid;
+    wire [                   1:0] sq_slot;
+    wire [                   1:0] sq_prev_slot;
+    wire                          sq_adjacent;
+    wire [            FILL_W-1:0] sq_seeds_prev;
+    wire [            FILL_W-1:0] sq_seeds_cur;
+    wire                          sq_take;
+
+    // window fields
+    wire [  3*H*AHS_TF_PHI_W-1:0] win_in_phi;
+    wire [3*H*AHS_TF_COORD_W-1:0] win_in_z;
+    wire [ 3*H*AHS_TF_TICK_W-1:0] win_in_tick;
+    wire [               3*H-1:0] win_in_valid;
+    wire [  3*H*AHS_TF_PHI_W-1:0] win_mid_phi;
+    wire [3*H*AHS_TF_COORD_W-1:0] win_mid_z;
+    wire [ 3*H*AHS_TF_TICK_W-1:0] win_mid_tick;
+    wire [               3*H-1:0] win_mid_valid;
+    wire [  3*H*AHS_TF_PHI_W-1:0] win_out_phi;
+    wire [3*H*AHS_TF_COORD_W-1:0] win_out_z;
+    wire [ 3*H*AHS_TF_TICK_W-1:0] win_out_tick;
+    wire [               3*H-1:0] win_out_valid;
+
+    // seed records
+    wire                          sr_valid;
+    wire [                   1:0] sr_kind;
+    wire [                   1:0] sr_cur_slot;
+    wire [                   1:0] sr_prev_slot;
+    wire                          sr_seed_prev;
+    wire [           INDEX_W-1:0] sr_seed_index;
+    wire [               2*H-1:0] sr_inner;
+    wire [               2*H-1:0] sr_outer;
+    wire [               2*H-1:0] sr_first_outer;
+    wire [     AHS_TF_CAND_W-1:0] sr_count;
+    wire [      AHS_TF_CNT_W-1:0] sr_cap;
+    wire [      AHS_TF_CNT_W-1:0] sr_seeds;
+    wire                          sr_pop;
+    wire                          scan_idle;
+
+    // entry and record reads, step end
+    wire [               3*2-1:0] rd_slot;
+    wire [         3*INDEX_W-1:0] rd_index;
+    wire [  3*AHS_TF_COORD_W-1:0] rd_x;
+    wire [  3*AHS_TF_COORD_W-1:0] rd_y;
+    wire [  3*AHS_TF_COORD_W-1:0] rd_z;
+    wire [   3*AHS_TF_WORD_W-1:0] rd_word;
+    wire [                   1:0] rec_slot;
+    wire [    AHS_TF_EPOCH_W-1:0] rec_epoch;
+    wire [   AHS_TF_BUCKET_W-1:0] rec_bucket;
+    wire [     AHS_TF_SKIP_W-1:0] rec_skipped;
+    wire [      AHS_TF_SEQ_W-1:0] rec_seq;
+    wire                          rec_adjacent;
+    wire                          rec_lost;
+    wire [  3*AHS_TF_TAKEN_W-1:0] rec_taken;
+    wire [    3*AHS_TF_CNT_W-1:0] rec_drop;
+    wire [      AHS_TF_CNT_W-1:0] rec_unused;
+    wire                          sd_valid;
+    wire [                   1:0] sd_slot;
+    wire                          enum_idle;
+
+    ahs_tf_hit_store #(
+        .H(H)
+    ) u_hit_store (
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .gh_valid         (gh_valid),
+        .gh_layer         (gh_layer),
+        .gh_x             (gh_x),
+        .gh_y             (gh_y),
+        .gh_z             (gh_z),
+        .gh_phi           (gh_phi),
+        .gh_word          (gh_word),
+        .gh_unused        (gh_unused),
+        .gs_start         (gs_start),
+        .gs_start_epoch   (gs_start_epoch),
+        .gs_start_bucket  (gs_start_bucket),
+        .gs_start_skipped (gs_start_skipped),
+        .gs_start_seq     (gs_start_seq),
+        .gs_start_adjacent(gs_start_adjacent),
+        .gs_commit        (gs_commit),
+        .gs_commit_lost   (gs_commit_lost),
+        .gs_discard       (gs_discard),
+        .rx_idle          (rx_idle),
+        .st_slot_ready    (st_slot_ready),
+        .st_commit        (st_commit),
+        .st_commit_taken  (st_commit_taken),
+        .st_commit_drop   (st_commit_drop),
+        .st_commit_unused (st_commit_unused),
+        .st_slot_state    (st_slot_state),
+        .core_idle        (core_idle),
+        .sq_valid         (sq_valid),
+        .sq_slot          (sq_slot),
+        .sq_prev_slot     (sq_prev_slot),
+        .sq_adjacent      (sq_adjacent),
+        .sq_seeds_prev    (sq_seeds_prev),
+        .sq_seeds_cur     (sq_seeds_cur),
+        .sq_take          (sq_take),
+        .win_in_phi       (win_in_phi),
+        .win_in_z         (win_in_z),
+        .win_in_tick      (win_in_tick),
+        .win_in_valid     (win_in_valid),
+        .win_mid_phi      (win_mid_phi),
+        .win_mid_z        (win_mid_z),
+        .win_mid_tick     (win_mid_tick),
+        .win_mid_valid    (win_mid_valid),
+        .win_out_phi      (win_out_phi),
+        .win_out_z        (win_out_z),
+        .win_out_tick     (win_out_tick),
+        .win_out_valid    (win_out_valid),
+        .sd_valid         (sd_valid),
+        .sd_slot          (sd_slot),
+        .scan_idle        (scan_idle),
+        .enum_idle        (enum_idle),
+        .rd_slot          (rd_slot),
+        .rd_index         (rd_index),
+        .rd_x             (rd_x),
+        .rd_y             (rd_y),
+        .rd_z             (rd_z),
+        .rd_word          (rd_word),
+        .rec_slot         (rec_slot),
+        .rec_epoch        (rec_epoch),
+        .rec_bucket       (rec_bucket),
+        .rec_skipped      (rec_skipped),
+        .rec_seq          (rec_seq),
+        .rec_adjacent     (rec_adjacent),
+        .rec_lost         (rec_lost),
+        .rec_taken        (rec_taken),
+        .rec_drop         (rec_drop),
+        .rec_unused       (rec_unused)
+    );
+
+    ahs_tf_seed_scan #(
+        .H(H)
+    ) u_seed_scan (
+        .clk           (clk),
+        .rst_n         (rst_sync_n),
+        .cfg_wt        (cfg_wt),
+        .cfg_wp_in     (cfg_wp_in),
+        .cfg_wz_in     (cfg_wz_in),
+        .cfg_wp_out    (cfg_wp_out),
+        .cfg_wz_out    (cfg_wz_out),
+        .cfg_cand_max  (cfg_cand_max),
+        .sq_valid      (sq_valid),
+        .sq_slot       (sq_slot),
+        .sq_prev_slot  (sq_prev_slot),
+        .sq_adjacent   (sq_adjacent),
+        .sq_seeds_prev (sq_seeds_prev),
+        .sq_seeds_cur  (sq_seeds_cur),
+        .sq_take       (sq_take),
+        .win_in_phi    (win_in_phi),
+        .win_in_z      (win_in_z),
+        .win_in_tick   (win_in_tick),
+        .win_in_valid  (win_in_valid),
+        .win_mid_phi   (win_mid_phi),
+        .win_mid_z     (win_mid_z),
+        .win_mid_tick  (win_mid_tick),
+        .win_mid_valid (win_mid_valid),
+        .win_out_phi   (win_out_phi),
+        .win_out_z     (win_out_z),
+        .win_out_tick  (win_out_tick),
+        .win_out_valid (win_out_valid),
+        .sr_valid      (sr_valid),
+        .sr_kind       (sr_kind),
+        .sr_cur_slot   (sr_cur_slot),
+        .sr_prev_slot  (sr_prev_slot),
+        .sr_seed_prev  (sr_seed_prev),
+        .sr_seed_index (sr_seed_index),
+        .sr_inner      (sr_inner),
+        .sr_outer      (sr_outer),
+        .sr_first_outer(sr_first_outer),
+        .sr_count      (sr_count),
+        .sr_cap        (sr_cap),
+        .sr_seeds      (sr_seeds),
+        .sr_pop        (sr_pop),
+        .ev_seed       (ev_seed),
+        .scan_idle     (scan_idle)
+    );
+
+    ahs_tf_pair_enum #(
+        .H        (H),
+        .OUT_DEPTH(OUT_DEPTH)
+    ) u_pair_enum (
+        .clk           (clk),
+        .rst_n         (rst_sync_n),
+        .cfg_charge    (cfg_charge),
+        .cfg_kappa_max (cfg_kappa_max),
+        .cfg_dz_max    (cfg_dz_max),
+        .sr_valid      (sr_valid),
+        .sr_kind       (sr_kind),
+        .sr_cur_slot   (sr_cur_slot),
+        .sr_prev_slot  (sr_prev_slot),
+        .sr_seed_prev  (sr_seed_prev),
+        .sr_seed_index (sr_seed_index),
+        .sr_inner      (sr_inner),
+        .sr_outer      (sr_outer),
+        .sr_first_outer(sr_first_outer),
+        .sr_count      (sr_count),
+        .sr_cap        (sr_cap),
+        .sr_seeds      (sr_seeds),
+        .sr_pop        (sr_pop),
+        .fit_credit    (fit_credit),
+        .out_credit    (out_credit),
+        .rd_slot       (rd_slot),
+        .rd_index      (rd_index),
+        .rd_x          (rd_x),
+        .rd_y          (rd_y),
+        .rd_z          (rd_z),
+        .rd_word       (rd_word),
+        .rec_slot      (rec_slot),
+        .rec_epoch     (rec_epoch),
+        .rec_bucket    (rec_bucket),
+        .rec_skipped   (rec_skipped),
+        .rec_seq       (rec_seq),
+        .rec_adjacent  (rec_adjacent),
+        .rec_lost      (rec_lost),
+        .rec_taken     (rec_taken),
+        .rec_drop      (rec_drop),
+        .rec_unused    (rec_unused),
+        .sd_valid      (sd_valid),
+        .sd_slot       (sd_slot),
+        .fi_valid      (fi_valid),
+        .fi_kind       (fi_kind),
+        .fi_word       (fi_word),
+        .fi_prev       (fi_prev),
+        .fi_x          (fi_x),
+        .fi_y          (fi_y),
+        .fi_z          (fi_z),
+        .fi_step       (fi_step),
+        .ev_cand       (ev_cand),
+        .ev_cap_drops  (ev_cap_drops),
+        .enum_idle     (enum_idle)
+    );
     // CORE-END
 
     // =========================================================================

@@ -1,0 +1,759 @@
+// ============================================================================
+// ahs_tf_seed_scan.v : middle-layer seeds against all window entries
+// ============================================================================
+module ahs_tf_seed_scan #(
+    parameter H = 32
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // settings
+    input wire [ 1:0] cfg_wt,
+    input wire [15:0] cfg_wp_in,
+    input wire [15:0] cfg_wz_in,
+    input wire [15:0] cfg_wp_out,
+    input wire [15:0] cfg_wz_out,
+    input wire [ 3:0] cfg_cand_max,
+
+    // step queue of the store
+    input  wire               sq_valid,
+    input  wire [        1:0] sq_slot,
+    input  wire [        1:0] sq_prev_slot,
+    input  wire               sq_adjacent,
+    input  wire [$clog2(H):0] sq_seeds_prev,
+    input  wire [$clog2(H):0] sq_seeds_cur,
+    output wire               sq_take,
+
+    // window fields of the store
+    input wire [3*H*16-1:0] win_in_phi,
+    input wire [3*H*16-1:0] win_in_z,
+    input wire [ 3*H*2-1:0] win_in_tick,
+    input wire [   3*H-1:0] win_in_valid,
+    input wire [3*H*16-1:0] win_mid_phi,
+    input wire [3*H*16-1:0] win_mid_z,
+    input wire [ 3*H*2-1:0] win_mid_tick,
+    input wire [   3*H-1:0] win_mid_valid,
+    input wire [3*H*16-1:0] win_out_phi,
+    input wire [3*H*16-1:0] win_out_z,
+    input wire [ 3*H*2-1:0] win_out_tick,
+    input wire [   3*H-1:0] win_out_valid,
+
+    // seed records to the enumerator
+    output wire                 sr_valid,
+    output wire [          1:0] sr_kind,
+    output wire [          1:0] sr_cur_slot,
+    output wire [          1:0] sr_prev_slot,
+    output wire                 sr_seed_prev,
+    output wire [$clog2(H)-1:0] sr_seed_index,
+    output wire [      2*H-1:0] sr_inner,
+    output wire [      2*H-1:0] sr_outer,
+    output wire [      2*H-1:0] sr_first_outer,
+    output wire [          3:0] sr_count,
+    output wire [         15:0] sr_cap,
+    output wire [         15:0] sr_seeds,
+    input  wire                 sr_pop,
+
+    output reg  ev_seed,
+    output wire scan_idle
+);
+
+    `include "ahs_tf_defs.vh"
+
+    // ------------------------------------------------------------------------
+    // Sizes and codes
+    // ------------------------------------------------------------------------
+    // verilog_format: off
+    localparam INDEX_W   = $clog2(H);
+    localparam FILL_W    = INDEX_W + 1;
+    localparam HALF_W    = INDEX_W + 1;
+    localparam SIDE_W    = INDEX_W + 2;
+    localparam PAIR_W    = 2 * INDEX_W + 3;
+    localparam ZB_W      = AHS_TF_COORD_W + 2;
+    localparam FIFO_DEPTH = 16;
+    localparam FIFO_AW   = 4;
+    localparam RESERVE_W = FIFO_AW + 1;
+    localparam REC_W     = 2 + 2 + 2 + 1 + INDEX_W + 3 * 2 * H + 4 + 16 + 16;
+
+    localparam [RESERVE_W-1:0] RESERVE_FULL = FIFO_DEPTH;
+
+    localparam [1:0] SCAN_IDLE    = 2'd0;
+    localparam [1:0] SCAN_PREV    = 2'd1;
+    localparam [1:0] SCAN_CUR     = 2'd2;
+    localparam [1:0] SCAN_TRAILER = 2'd3;
+    // verilog_format: on
+
+    genvar gk;
+    genvar gh;
+    genvar ge;
+
+    // ------------------------------------------------------------------------
+    // Step control, one record per clock
+    // ------------------------------------------------------------------------
+    reg  [          1:0] state_q;
+    reg  [          1:0] step_cur_q;
+    reg  [          1:0] step_prev_q;
+    reg                  step_adjacent_q;
+    reg  [   FILL_W-1:0] seeds_prev_q;
+    reg  [   FILL_W-1:0] seeds_cur_q;
+    reg  [  INDEX_W-1:0] seed_index_q;
+    reg  [          1:0] wt_q;
+    reg  [         15:0] wp_in_q;
+    reg  [         15:0] wz_in_q;
+    reg  [         15:0] wp_out_q;
+    reg  [         15:0] wz_out_q;
+    reg  [          3:0] cand_max_q;
+    reg  [RESERVE_W-1:0] reserved_q;
+
+    wire                 room;
+    wire                 issue;
+    wire                 issue_seed;
+    wire                 last_prev;
+    wire                 last_cur;
+    wire [          1:0] issue_kind;
+    wire                 push;
+    wire                 drop;
+
+    assign room = (reserved_q != RESERVE_FULL);
+    assign sq_take = room && (state_q == SCAN_IDLE) && sq_valid;
+    assign issue = sq_take || (room && (state_q != SCAN_IDLE));
+    assign issue_seed = room && ((state_q == SCAN_PREV) || (state_q == SCAN_CUR));
+    assign last_prev = ({1'b0, seed_index_q} == seeds_prev_q - 1'b1);
+    assign last_cur = ({1'b0, seed_index_q} == seeds_cur_q - 1'b1);
+    assign issue_kind = (state_q == SCAN_IDLE) ? AHS_TF_KIND_HEADER
+                      : (state_q == SCAN_TRAILER) ? AHS_TF_KIND_TRAILER : AHS_TF_KIND_TRACK;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            state_q         <= SCAN_IDLE;
+            step_cur_q      <= 2'd0;
+            step_prev_q     <= 2'd0;
+            step_adjacent_q <= 1'b0;
+            seeds_prev_q    <= {FILL_W{1'b0}};
+            seeds_cur_q     <= {FILL_W{1'b0}};
+            seed_index_q    <= {INDEX_W{1'b0}};
+            wt_q            <= 2'd0;
+            wp_in_q         <= 16'd0;
+            wz_in_q         <= 16'd0;
+            wp_out_q        <= 16'd0;
+            wz_out_q        <= 16'd0;
+            cand_max_q      <= 4'd1;
+            ev_seed         <= 1'b0;
+        end else begin
+            ev_seed <= issue_seed;
+
+            case (state_q)
+                SCAN_IDLE: begin
+                    if (sq_take) begin
+                        step_cur_q      <= sq_slot;
+                        step_prev_q     <= sq_prev_slot;
+                        step_adjacent_q <= sq_adjacent;
+                        seeds_prev_q    <= sq_seeds_prev;
+                        seeds_cur_q     <= sq_seeds_cur;
+                        seed_index_q    <= {INDEX_W{1'b0}};
+                        wt_q            <= cfg_wt;
+                        wp_in_q         <= cfg_wp_in;
+                        wz_in_q         <= cfg_wz_in;
+                        wp_out_q        <= cfg_wp_out;
+                        wz_out_q        <= cfg_wz_out;
+                        cand_max_q      <= (cfg_cand_max == 4'd0) ? 4'd1 : cfg_cand_max;
+                        if (sq_seeds_prev != {FILL_W{1'b0}}) begin
+                            state_q <= SCAN_PREV;
+                        end else if (sq_seeds_cur != {FILL_W{1'b0}}) begin
+                            state_q <= SCAN_CUR;
+                        end else begin
+                            state_q <= SCAN_TRAILER;
+                        end
+                    end
+                end
+                SCAN_PREV: begin
+                    if (room) begin
+                        seed_index_q <= seed_index_q + 1'b1;
+                        if (last_prev) begin
+                            seed_index_q <= {INDEX_W{1'b0}};
+                            state_q <= (seeds_cur_q != {FILL_W{1'b0}}) ? SCAN_CUR : SCAN_TRAILER;
+                        end
+                    end
+                end
+                SCAN_CUR: begin
+                    if (room) begin
+                        seed_index_q <= seed_index_q + 1'b1;
+                        if (last_cur) begin
+                            seed_index_q <= {INDEX_W{1'b0}};
+                            state_q      <= SCAN_TRAILER;
+                        end
+                    end
+                end
+                default: begin
+                    if (room) begin
+                        state_q <= SCAN_IDLE;
+                    end
+                end
+            endcase
+        end
+    end
+
+    // Entries reserved in the record FIFO, one per record in the pipeline or
+    // in the FIFO, so the pipeline never has to stall
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            reserved_q <= {RESERVE_W{1'b0}};
+        end else begin
+            reserved_q <= reserved_q + {{(RESERVE_W - 1) {1'b0}}, issue}
+                - {{(RESERVE_W - 1) {1'b0}}, drop} - {{(RESERVE_W - 1) {1'b0}}, sr_pop};
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 1 : record issued
+    // ------------------------------------------------------------------------
+    reg               r1_valid_q;
+    reg [        1:0] r1_kind_q;
+    reg               r1_seed_prev_q;
+    reg [INDEX_W-1:0] r1_seed_index_q;
+    reg [        1:0] r1_cur_q;
+    reg [        1:0] r1_prev_q;
+    reg               r1_adjacent_q;
+    reg [        1:0] r1_wt_q;
+    reg [       15:0] r1_wp_in_q;
+    reg [       15:0] r1_wz_in_q;
+    reg [       15:0] r1_wp_out_q;
+    reg [       15:0] r1_wz_out_q;
+    reg [        3:0] r1_cand_max_q;
+    reg [       15:0] r1_seeds_q;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            r1_valid_q <= 1'b0;
+        end else begin
+            r1_valid_q <= issue;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (issue) begin
+            r1_kind_q <= issue_kind;
+            r1_seed_prev_q <= (state_q == SCAN_PREV);
+            r1_seed_index_q <= seed_index_q;
+            r1_cur_q <= sq_take ? sq_slot : step_cur_q;
+            r1_prev_q <= sq_take ? sq_prev_slot : step_prev_q;
+            r1_adjacent_q <= sq_take ? sq_adjacent : step_adjacent_q;
+            r1_wt_q <= wt_q;
+            r1_wp_in_q <= wp_in_q;
+            r1_wz_in_q <= wz_in_q;
+            r1_wp_out_q <= wp_out_q;
+            r1_wz_out_q <= wz_out_q;
+            r1_cand_max_q <= cand_max_q;
+            r1_seeds_q      <= {{(16 - FILL_W) {1'b0}}, seeds_prev_q}
+                + {{(16 - FILL_W) {1'b0}}, seeds_cur_q};
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 2 : seed fields
+    // ------------------------------------------------------------------------
+    reg                r2_valid_q;
+    reg  [        1:0] r2_kind_q;
+    reg                r2_seed_prev_q;
+    reg  [INDEX_W-1:0] r2_seed_index_q;
+    reg  [        1:0] r2_cur_q;
+    reg  [        1:0] r2_prev_q;
+    reg                r2_adjacent_q;
+    reg  [        1:0] r2_wt_q;
+    reg  [       15:0] r2_wp_in_q;
+    reg  [       15:0] r2_wz_in_q;
+    reg  [       15:0] r2_wp_out_q;
+    reg  [       15:0] r2_wz_out_q;
+    reg  [        3:0] r2_cand_max_q;
+    reg  [       15:0] r2_seeds_q;
+    reg  [       15:0] r2_phi_q;
+    reg  [       15:0] r2_z_q;
+    reg  [        2:0] r2_time_q;
+
+    wire [        1:0] seed_slot;
+    wire [INDEX_W+1:0] seed_entry;
+
+    assign seed_slot  = r1_seed_prev_q ? r1_prev_q : r1_cur_q;
+    assign seed_entry = {seed_slot, r1_seed_index_q};
+
+    // Seeds are taken by count, so the middle valid bits are not read
+    wire unused_mid_valid = ^win_mid_valid;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            r2_valid_q <= 1'b0;
+        end else begin
+            r2_valid_q <= r1_valid_q;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (r1_valid_q) begin
+            r2_kind_q       <= r1_kind_q;
+            r2_seed_prev_q  <= r1_seed_prev_q;
+            r2_seed_index_q <= r1_seed_index_q;
+            r2_cur_q        <= r1_cur_q;
+            r2_prev_q       <= r1_prev_q;
+            r2_adjacent_q   <= r1_adjacent_q;
+            r2_wt_q         <= r1_wt_q;
+            r2_wp_in_q      <= r1_wp_in_q;
+            r2_wz_in_q      <= r1_wz_in_q;
+            r2_wp_out_q     <= r1_wp_out_q;
+            r2_wz_out_q     <= r1_wz_out_q;
+            r2_cand_max_q   <= r1_cand_max_q;
+            r2_seeds_q      <= r1_seeds_q;
+            r2_phi_q        <= field16(win_mid_phi, seed_entry);
+            r2_z_q          <= field16(win_mid_z, seed_entry);
+            r2_time_q       <= {!r1_seed_prev_q, field2(win_mid_tick, seed_entry)};
+        end
+    end
+
+    function [15:0] field16;
+        input [3*H*16-1:0] bus;
+        input [INDEX_W+1:0] entry;
+        begin
+            field16 = bus[{entry, 4'd0}+:16];
+        end
+    endfunction
+
+    function [1:0] field2;
+        input [3*H*2-1:0] bus;
+        input [INDEX_W+1:0] entry;
+        begin
+            field2 = bus[{entry, 1'b0}+:2];
+        end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Stage 3 : window bounds of the seed
+    // ------------------------------------------------------------------------
+    reg                   r3_valid_q;
+    reg     [        1:0] r3_kind_q;
+    reg                   r3_seed_prev_q;
+    reg     [INDEX_W-1:0] r3_seed_index_q;
+    reg     [        1:0] r3_cur_q;
+    reg     [        1:0] r3_prev_q;
+    reg                   r3_adjacent_q;
+    reg     [        3:0] r3_cand_max_q;
+    reg     [       15:0] r3_seeds_q;
+    reg     [        7:0] r3_time_ok_q;
+    reg     [        1:0] r3_phi_all_q;
+    reg     [        1:0] r3_phi_wrap_q;
+    reg     [   2*16-1:0] r3_phi_lo_q;
+    reg     [   2*16-1:0] r3_phi_hi_q;
+    reg     [ 2*ZB_W-1:0] r3_z_lo_q;
+    reg     [ 2*ZB_W-1:0] r3_z_hi_q;
+
+    reg     [        7:0] time_ok;
+    reg     [        3:0] time_diff;
+    integer               k;
+
+    always @(*) begin
+        for (k = 0; k < 8; k = k + 1) begin
+            time_diff = (k[2:0] >= r2_time_q) ? {1'b0, k[2:0] - r2_time_q} : {1'b0, r2_time_q - k[2:0]};
+            time_ok[k] = (time_diff <= {2'b00, r2_wt_q});
+        end
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            r3_valid_q <= 1'b0;
+        end else begin
+            r3_valid_q <= r2_valid_q;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (r2_valid_q) begin
+            r3_kind_q <= r2_kind_q;
+            r3_seed_prev_q <= r2_seed_prev_q;
+            r3_seed_index_q <= r2_seed_index_q;
+            r3_cur_q <= r2_cur_q;
+            r3_prev_q <= r2_prev_q;
+            r3_adjacent_q <= r2_adjacent_q;
+            r3_cand_max_q <= r2_cand_max_q;
+            r3_seeds_q <= r2_seeds_q;
+            r3_time_ok_q <= time_ok;
+            r3_phi_all_q <= {r2_wp_out_q[15], r2_wp_in_q[15]};
+            r3_phi_wrap_q <= {phi_wraps(r2_phi_q, r2_wp_out_q), phi_wraps(r2_phi_q, r2_wp_in_q)};
+            r3_phi_lo_q <= {r2_phi_q - r2_wp_out_q, r2_phi_q - r2_wp_in_q};
+            r3_phi_hi_q <= {r2_phi_q + r2_wp_out_q, r2_phi_q + r2_wp_in_q};
+            r3_z_lo_q <= {
+                z_extend(r2_z_q) - {2'b00, r2_wz_out_q}, z_extend(r2_z_q) - {2'b00, r2_wz_in_q}
+            };
+            r3_z_hi_q <= {
+                z_extend(r2_z_q) + {2'b00, r2_wz_out_q}, z_extend(r2_z_q) + {2'b00, r2_wz_in_q}
+            };
+        end
+    end
+
+    // The azimuth interval crosses zero when phi - w or phi + w leaves the
+    // 16-bit range. A window of half a turn or more takes every azimuth.
+    function phi_wraps;
+        input [15:0] phi;
+        input [15:0] window;
+        begin
+            phi_wraps = (phi < window) || (phi > ~window);
+        end
+    endfunction
+
+    function [ZB_W-1:0] z_extend;
+        input [15:0] z;
+        begin
+            z_extend = {{2{z[15]}}, z};
+        end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Stage 4 : every inner and outer entry of slots B - 1 and B at once
+    // ------------------------------------------------------------------------
+    reg                r4_valid_q;
+    reg  [        1:0] r4_kind_q;
+    reg                r4_seed_prev_q;
+    reg  [INDEX_W-1:0] r4_seed_index_q;
+    reg  [        1:0] r4_cur_q;
+    reg  [        1:0] r4_prev_q;
+    reg  [        3:0] r4_cand_max_q;
+    reg  [       15:0] r4_seeds_q;
+    reg  [    2*H-1:0] r4_inner_q;
+    reg  [    2*H-1:0] r4_outer_q;
+
+    wire [    2*H-1:0] match           [0:1];
+
+    generate
+        for (gk = 0; gk < 2; gk = gk + 1) begin : g_side
+            wire [3*H*16-1:0] phi_bus;
+            wire [3*H*16-1:0] z_bus;
+            wire [ 3*H*2-1:0] tick_bus;
+            wire [   3*H-1:0] valid_bus;
+            wire              phi_all;
+            wire              phi_wrap;
+            wire [      15:0] phi_lo;
+            wire [      15:0] phi_hi;
+            wire [  ZB_W-1:0] z_lo;
+            wire [  ZB_W-1:0] z_hi;
+
+            if (gk == 0) begin : g_inner
+                assign phi_bus   = win_in_phi;
+                assign z_bus     = win_in_z;
+                assign tick_bus  = win_in_tick;
+                assign valid_bus = win_in_valid;
+            end else begin : g_outer
+                assign phi_bus   = win_out_phi;
+                assign z_bus     = win_out_z;
+                assign tick_bus  = win_out_tick;
+                assign valid_bus = win_out_valid;
+            end
+
+            assign phi_all  = r3_phi_all_q[gk];
+            assign phi_wrap = r3_phi_wrap_q[gk];
+            assign phi_lo   = r3_phi_lo_q[16*gk+:16];
+            assign phi_hi   = r3_phi_hi_q[16*gk+:16];
+            assign z_lo     = r3_z_lo_q[ZB_W*gk+:ZB_W];
+            assign z_hi     = r3_z_hi_q[ZB_W*gk+:ZB_W];
+
+            for (gh = 0; gh < 2; gh = gh + 1) begin : g_half
+                wire [1:0] slot;
+                wire       half_open;
+                wire [3:0] time_ok_half;
+
+                assign slot         = (gh == 1) ? r3_cur_q : r3_prev_q;
+                assign half_open    = (gh == 1) || r3_adjacent_q;
+                assign time_ok_half = r3_time_ok_q[4*gh+:4];
+
+                for (ge = 0; ge < H; ge = ge + 1) begin : g_entry
+                    wire [    15:0] phi;
+                    wire [ZB_W-1:0] z;
+                    wire [     1:0] tick;
+                    wire            valid;
+                    wire            phi_above;
+                    wire            phi_below;
+                    wire            phi_ok;
+                    wire            z_ok;
+
+                    assign phi = pick16(phi_bus, slot, ge);
+                    assign z = z_extend(pick16(z_bus, slot, ge));
+                    assign tick = pick2(tick_bus, slot, ge);
+                    assign valid = pick1(valid_bus, slot, ge);
+
+                    assign phi_above = (phi >= phi_lo);
+                    assign phi_below = (phi <= phi_hi);
+                    assign phi_ok    = phi_all || (phi_wrap ? (phi_above || phi_below) : (phi_above && phi_below));
+                    assign z_ok = ($signed(z) >= $signed(z_lo)) && ($signed(z) <= $signed(z_hi));
+
+                    assign match[gk][H*gh+ge] = valid && half_open && phi_ok && z_ok && time_ok_half[tick];
+                end
+            end
+        end
+    endgenerate
+
+    function [15:0] pick16;
+        input [3*H*16-1:0] bus;
+        input [1:0] slot;
+        input integer entry;
+        begin
+            case (slot)
+                2'd0:    pick16 = bus[16*entry+:16];
+                2'd1:    pick16 = bus[16*(H+entry)+:16];
+                default: pick16 = bus[16*(2*H+entry)+:16];
+            endcase
+        end
+    endfunction
+
+    function [1:0] pick2;
+        input [3*H*2-1:0] bus;
+        input [1:0] slot;
+        input integer entry;
+        begin
+            case (slot)
+                2'd0:    pick2 = bus[2*entry+:2];
+                2'd1:    pick2 = bus[2*(H+entry)+:2];
+                default: pick2 = bus[2*(2*H+entry)+:2];
+            endcase
+        end
+    endfunction
+
+    function pick1;
+        input [3*H-1:0] bus;
+        input [1:0] slot;
+        input integer entry;
+        begin
+            case (slot)
+                2'd0:    pick1 = bus[entry];
+                2'd1:    pick1 = bus[H+entry];
+                default: pick1 = bus[2*H+entry];
+            endcase
+        end
+    endfunction
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            r4_valid_q <= 1'b0;
+        end else begin
+            r4_valid_q <= r3_valid_q;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (r3_valid_q) begin
+            r4_kind_q       <= r3_kind_q;
+            r4_seed_prev_q  <= r3_seed_prev_q;
+            r4_seed_index_q <= r3_seed_index_q;
+            r4_cur_q        <= r3_cur_q;
+            r4_prev_q       <= r3_prev_q;
+            r4_cand_max_q   <= r3_cand_max_q;
+            r4_seeds_q      <= r3_seeds_q;
+            r4_inner_q      <= match[0];
+            r4_outer_q      <= match[1];
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 5 : exactly-once mask and match counts
+    // ------------------------------------------------------------------------
+    // A seed in B - 1 pairs an inner hit of B - 1 only with an outer hit of
+    // B. Inner hits of B - 1 that find no such outer hit are removed here, so
+    // every inner hit left yields at least one pair in the enumerator.
+    reg                r5_valid_q;
+    reg  [        1:0] r5_kind_q;
+    reg                r5_seed_prev_q;
+    reg  [INDEX_W-1:0] r5_seed_index_q;
+    reg  [        1:0] r5_cur_q;
+    reg  [        1:0] r5_prev_q;
+    reg  [        3:0] r5_cand_max_q;
+    reg  [       15:0] r5_seeds_q;
+    reg  [    2*H-1:0] r5_inner_q;
+    reg  [    2*H-1:0] r5_outer_q;
+    reg  [    2*H-1:0] r5_first_outer_q;
+    reg  [ HALF_W-1:0] r5_inner_prev_q;
+    reg  [ HALF_W-1:0] r5_inner_cur_q;
+    reg  [ HALF_W-1:0] r5_outer_prev_q;
+    reg  [ HALF_W-1:0] r5_outer_cur_q;
+
+    wire [    2*H-1:0] cur_half;
+    wire [    2*H-1:0] inner_kept;
+    wire [    2*H-1:0] first_outer;
+    wire [ HALF_W-1:0] inner_prev_count;
+    wire [ HALF_W-1:0] inner_cur_count;
+    wire [ HALF_W-1:0] outer_prev_count;
+    wire [ HALF_W-1:0] outer_cur_count;
+
+    assign cur_half = {{H{1'b1}}, {H{1'b0}}};
+    assign inner_kept  = (r4_seed_prev_q && !(|r4_outer_q[2*H-1:H])) ? (r4_inner_q & cur_half) : r4_inner_q;
+    assign first_outer = (r4_seed_prev_q && (|inner_kept[H-1:0])) ? (r4_outer_q & cur_half) : r4_outer_q;
+
+    ahs_tf_popcount #(
+        .N(H)
+    ) u_count_inner_prev (
+        .bits (inner_kept[H-1:0]),
+        .count(inner_prev_count)
+    );
+
+    ahs_tf_popcount #(
+        .N(H)
+    ) u_count_inner_cur (
+        .bits (inner_kept[2*H-1:H]),
+        .count(inner_cur_count)
+    );
+
+    ahs_tf_popcount #(
+        .N(H)
+    ) u_count_outer_prev (
+        .bits (r4_outer_q[H-1:0]),
+        .count(outer_prev_count)
+    );
+
+    ahs_tf_popcount #(
+        .N(H)
+    ) u_count_outer_cur (
+        .bits (r4_outer_q[2*H-1:H]),
+        .count(outer_cur_count)
+    );
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            r5_valid_q <= 1'b0;
+        end else begin
+            r5_valid_q <= r4_valid_q;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (r4_valid_q) begin
+            r5_kind_q        <= r4_kind_q;
+            r5_seed_prev_q   <= r4_seed_prev_q;
+            r5_seed_index_q  <= r4_seed_index_q;
+            r5_cur_q         <= r4_cur_q;
+            r5_prev_q        <= r4_prev_q;
+            r5_cand_max_q    <= r4_cand_max_q;
+            r5_seeds_q       <= r4_seeds_q;
+            r5_inner_q       <= inner_kept;
+            r5_outer_q       <= r4_outer_q;
+            r5_first_outer_q <= first_outer;
+            r5_inner_prev_q  <= inner_prev_count;
+            r5_inner_cur_q   <= inner_cur_count;
+            r5_outer_prev_q  <= outer_prev_count;
+            r5_outer_cur_q   <= outer_cur_count;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 6 : pairs of the seed
+    // ------------------------------------------------------------------------
+    reg                r6_valid_q;
+    reg  [        1:0] r6_kind_q;
+    reg                r6_seed_prev_q;
+    reg  [INDEX_W-1:0] r6_seed_index_q;
+    reg  [        1:0] r6_cur_q;
+    reg  [        1:0] r6_prev_q;
+    reg  [        3:0] r6_cand_max_q;
+    reg  [       15:0] r6_seeds_q;
+    reg  [    2*H-1:0] r6_inner_q;
+    reg  [    2*H-1:0] r6_outer_q;
+    reg  [    2*H-1:0] r6_first_outer_q;
+    reg  [ PAIR_W-1:0] r6_pairs_q;
+
+    wire [ SIDE_W-1:0] outer_all;
+    wire [ SIDE_W-1:0] outer_for_prev;
+    wire [ PAIR_W-1:0] pairs;
+
+    assign outer_all = {1'b0, r5_outer_prev_q} + {1'b0, r5_outer_cur_q};
+    assign outer_for_prev = r5_seed_prev_q ? {1'b0, r5_outer_cur_q} : outer_all;
+    assign pairs = ({{(PAIR_W - HALF_W) {1'b0}}, r5_inner_cur_q} * {{(PAIR_W - SIDE_W) {1'b0}}, outer_all})
+        + ({{(PAIR_W - HALF_W) {1'b0}}, r5_inner_prev_q} * {{(PAIR_W - SIDE_W) {1'b0}}, outer_for_prev});
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            r6_valid_q <= 1'b0;
+        end else begin
+            r6_valid_q <= r5_valid_q;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (r5_valid_q) begin
+            r6_kind_q        <= r5_kind_q;
+            r6_seed_prev_q   <= r5_seed_prev_q;
+            r6_seed_index_q  <= r5_seed_index_q;
+            r6_cur_q         <= r5_cur_q;
+            r6_prev_q        <= r5_prev_q;
+            r6_cand_max_q    <= r5_cand_max_q;
+            r6_seeds_q       <= r5_seeds_q;
+            r6_inner_q       <= r5_inner_q;
+            r6_outer_q       <= r5_outer_q;
+            r6_first_outer_q <= r5_first_outer_q;
+            r6_pairs_q       <= pairs;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Record FIFO
+    // ------------------------------------------------------------------------
+    // A seed without a pair leaves the pipeline here and costs the
+    // enumerator no clock.
+    reg  [FIFO_AW-1:0] fifo_wr_q;
+    reg  [FIFO_AW-1:0] fifo_rd_q;
+    reg  [  FIFO_AW:0] fifo_used_q;
+
+    wire [ PAIR_W-1:0] cand_limit;
+    wire               capped;
+    wire [        3:0] issue_count;
+    wire [ PAIR_W-1:0] cap_drops;
+    wire [  REC_W-1:0] push_record;
+    wire [  REC_W-1:0] head_record;
+
+    assign cand_limit = {{(PAIR_W - 4) {1'b0}}, r6_cand_max_q};
+    assign capped = (r6_pairs_q > cand_limit);
+    assign issue_count = capped ? r6_cand_max_q : r6_pairs_q[3:0];
+    assign cap_drops = capped ? r6_pairs_q - cand_limit : {PAIR_W{1'b0}};
+    assign push        = r6_valid_q && ((r6_kind_q != AHS_TF_KIND_TRACK) || (r6_pairs_q != {PAIR_W{1'b0}}));
+    assign drop = r6_valid_q && !push;
+
+    assign push_record = {
+        r6_kind_q,
+        r6_cur_q,
+        r6_prev_q,
+        r6_seed_prev_q,
+        r6_seed_index_q,
+        r6_inner_q,
+        r6_outer_q,
+        r6_first_outer_q,
+        issue_count,
+        {{(16 - PAIR_W) {1'b0}}, cap_drops},
+        r6_seeds_q
+    };
+
+    ahs_dc_ram #(
+        .DEPTH(FIFO_DEPTH),
+        .WIDTH(REC_W)
+    ) u_records (
+        .wr_clk (clk),
+        .wr_en  (push),
+        .wr_addr(fifo_wr_q),
+        .wr_data(push_record),
+        .rd_addr(fifo_rd_q),
+        .rd_data(head_record)
+    );
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            fifo_wr_q   <= {FIFO_AW{1'b0}};
+            fifo_rd_q   <= {FIFO_AW{1'b0}};
+            fifo_used_q <= {(FIFO_AW + 1) {1'b0}};
+        end else begin
+            if (push) begin
+                fifo_wr_q <= fifo_wr_q + 1'b1;
+            end
+            if (sr_pop) begin
+                fifo_rd_q <= fifo_rd_q + 1'b1;
+            end
+            fifo_used_q <= fifo_used_q + {{FIFO_AW{1'b0}}, push} - {{FIFO_AW{1'b0}}, sr_pop};
+        end
+    end
+
+    assign sr_valid = (fifo_used_q != {(FIFO_AW + 1) {1'b0}});
+    assign {sr_kind, sr_cur_slot, sr_prev_slot, sr_seed_prev, sr_seed_index, sr_inner, sr_outer, sr_first_outer,
+            sr_count, sr_cap, sr_seeds} = head_record;
+
+    assign scan_idle = (state_q == SCAN_IDLE) && (reserved_q == {RESERVE_W{1'b0}});
+
+endmodule
