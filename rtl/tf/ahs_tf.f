@@ -8,6 +8,10 @@ rtl/tf/ahs_tf_popcount.v
 rtl/tf/ahs_tf_seed_scan.v
 rtl/tf/ahs_tf_pair_enum.v
 rtl/tf/ahs_tf_fit_rom.v
+rtl/tf/ahs_tf_mul.v
+rtl/tf/ahs_tf_delay.v
+rtl/tf/ahs_tf_rsqrt.v
+rtl/tf/ahs_tf_recip.v
 rtl/tf/ahs_tf_fit.v
 rtl/tf/ahs_tf_track_out.v
 rtl/tf/ahs_tf_regs.v

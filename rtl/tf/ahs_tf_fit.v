@@ -1,0 +1,720 @@
+// ============================================================================
+// ahs_tf_fit.v : helix fit of triplet candidates and cuts
+// ============================================================================
+module ahs_tf_fit (
+    input wire clk,
+    input wire rst_n,
+
+    // candidates and step markers
+    input wire         fi_valid,
+    input wire [  1:0] fi_kind,
+    input wire [ 95:0] fi_word,
+    input wire [  2:0] fi_prev,
+    input wire [ 47:0] fi_x,
+    input wire [ 47:0] fi_y,
+    input wire [ 47:0] fi_z,
+    input wire [181:0] fi_step,
+
+    // tracks and step markers
+    output reg          fo_valid,
+    output reg  [  1:0] fo_kind,
+    output reg  [ 95:0] fo_word,
+    output reg  [  2:0] fo_prev,
+    output reg  [ 31:0] fo_kappa,
+    output reg  [ 31:0] fo_tanl,
+    output reg  [ 31:0] fo_dz,
+    output reg  [181:0] fo_step,
+    output reg          fit_credit,
+    output reg  [  2:0] ev_reject,
+    output reg          ev_track,
+    output wire         fit_idle
+);
+
+    `include "ahs_tf_defs.vh"
+
+    // ------------------------------------------------------------------------
+    // Widths and stages
+    // ------------------------------------------------------------------------
+    // verilog_format: off
+    localparam C_W      = AHS_TF_COORD_W;
+    localparam DIFF_W   = C_W + 1;
+    localparam SQUARE_W = 2 * C_W;
+    localparam N_W      = 34;
+    localparam Y_W      = 17;
+    localparam E_W      = 5;
+    localparam LEN_W    = 22;
+    localparam SUM_W    = 23;
+    localparam H_W      = 18;
+    localparam CROSS_W  = 2 * H_W;
+    localparam G_W      = 17;
+    localparam P_W      = 5;
+    localparam NUM_W    = 18;
+    localparam FRAC_W   = 17;
+    localparam FIT_W    = AHS_TF_FIT_W;
+    localparam CNT_W    = AHS_TF_CNT_W;
+    localparam STEP_W   = AHS_TF_STEP_W;
+    localparam TRACK_W  = 3 * AHS_TF_WORD_W + 3;
+
+    // stage at which each result is registered; fi_* is taken at stage 1
+    localparam STAGE_DIFF  = 2;
+    localparam STAGE_N     = 4;
+    localparam STAGE_Y     = STAGE_N + 6;
+    localparam STAGE_LEN   = STAGE_N + 8;
+    localparam STAGE_H     = STAGE_Y + 2;
+    localparam STAGE_SIN   = STAGE_H + 2;
+    localparam STAGE_KAPPA = STAGE_SIN + 2;
+    localparam STAGE_SUM   = STAGE_LEN + 1;
+    localparam STAGE_G     = STAGE_SUM + 5;
+    localparam STAGE_TANL  = STAGE_G + 2;
+    localparam STAGE_DZ    = STAGE_TANL + 2;
+    localparam STAGE_CUT   = STAGE_DZ + 1;
+
+    localparam [31:0] FIT_MAX = 32'h7FFF_FFFF;
+    localparam [31:0] FIT_MIN = 32'h8000_0001;
+    localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+    // verilog_format: on
+
+    // Low bits below each shift of the fixed-point steps are dropped, so those
+    // signals carry a lint waiver.
+
+    // ------------------------------------------------------------------------
+    // Helpers
+    // ------------------------------------------------------------------------
+    function [FIT_W-1:0] saturate;
+        input signed [39:0] value;
+        begin
+            if (value > $signed({8'd0, FIT_MAX})) begin
+                saturate = FIT_MAX;
+            end else if (value < $signed({8'hFF, FIT_MIN})) begin
+                saturate = FIT_MIN;
+            end else begin
+                saturate = value[FIT_W-1:0];
+            end
+        end
+    endfunction
+
+    function [CNT_W-1:0] count_up;
+        input [CNT_W-1:0] count;
+        begin
+            count_up = (count == CNT_MAX) ? CNT_MAX : count + 1'b1;
+        end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Item valid, kind and payload
+    // ------------------------------------------------------------------------
+    // A track carries its hit words and flags, a marker its step record, in
+    // one shared payload field.
+    reg  [STAGE_CUT:1] stage_valid;
+    reg  [        1:0] kind_s1;
+    reg  [ STEP_W-1:0] payload_s1;
+    wire [        1:0] kind_cut;
+    wire [ STEP_W-1:0] payload_cut;
+    reg  [        1:0] kind_last;
+    reg  [ STEP_W-1:0] payload_last;
+    wire               fi_track = (fi_kind == AHS_TF_KIND_TRACK);
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            stage_valid <= {STAGE_CUT{1'b0}};
+        end else begin
+            stage_valid <= {stage_valid[STAGE_CUT-1:1], fi_valid};
+        end
+    end
+
+    always @(posedge clk) begin
+        kind_s1    <= fi_kind;
+        payload_s1 <= fi_track ? {{(STEP_W - TRACK_W) {1'b0}}, fi_prev, fi_word} : fi_step;
+    end
+
+    ahs_tf_delay #(
+        .WIDTH (2 + STEP_W),
+        .STAGES(STAGE_DZ - 1)
+    ) u_delay_payload (
+        .clk      (clk),
+        .delay_in ({kind_s1, payload_s1}),
+        .delay_out({kind_cut, payload_cut})
+    );
+
+    always @(posedge clk) begin
+        kind_last    <= kind_cut;
+        payload_last <= payload_cut;
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 1: hits in
+    // ------------------------------------------------------------------------
+    reg [3*C_W-1:0] x_s1;
+    reg [3*C_W-1:0] y_s1;
+    reg [3*C_W-1:0] z_s1;
+
+    always @(posedge clk) begin
+        x_s1 <= fi_x;
+        y_s1 <= fi_y;
+        z_s1 <= fi_z;
+    end
+
+    wire signed [C_W-1:0] xa = x_s1[0+:C_W];
+    wire signed [C_W-1:0] xb = x_s1[C_W+:C_W];
+    wire signed [C_W-1:0] xc = x_s1[2*C_W+:C_W];
+    wire signed [C_W-1:0] ya = y_s1[0+:C_W];
+    wire signed [C_W-1:0] yb = y_s1[C_W+:C_W];
+    wire signed [C_W-1:0] yc = y_s1[2*C_W+:C_W];
+    wire signed [C_W-1:0] za = z_s1[0+:C_W];
+    wire signed [C_W-1:0] zb = z_s1[C_W+:C_W];
+    wire signed [C_W-1:0] zc = z_s1[2*C_W+:C_W];
+
+    // ------------------------------------------------------------------------
+    // Stage 2: chord vectors
+    // ------------------------------------------------------------------------
+    reg signed [DIFF_W-1:0] ux_s2;
+    reg signed [DIFF_W-1:0] uy_s2;
+    reg signed [DIFF_W-1:0] vx_s2;
+    reg signed [DIFF_W-1:0] vy_s2;
+    reg signed [DIFF_W-1:0] wx_s2;
+    reg signed [DIFF_W-1:0] wy_s2;
+    reg signed [DIFF_W-1:0] dzba_s2;
+    reg signed [DIFF_W-1:0] dzca_s2;
+
+    always @(posedge clk) begin
+        ux_s2   <= {xb[C_W-1], xb} - {xa[C_W-1], xa};
+        uy_s2   <= {yb[C_W-1], yb} - {ya[C_W-1], ya};
+        vx_s2   <= {xc[C_W-1], xc} - {xb[C_W-1], xb};
+        vy_s2   <= {yc[C_W-1], yc} - {yb[C_W-1], yb};
+        wx_s2   <= {xc[C_W-1], xc} - {xa[C_W-1], xa};
+        wy_s2   <= {yc[C_W-1], yc} - {ya[C_W-1], ya};
+        dzba_s2 <= {zb[C_W-1], zb} - {za[C_W-1], za};
+        dzca_s2 <= {zc[C_W-1], zc} - {za[C_W-1], za};
+    end
+
+    // ------------------------------------------------------------------------
+    // Stages 3 and 4: squared lengths
+    // ------------------------------------------------------------------------
+    // A difference is at most 2^16 - 1 in size, so each square fits 32 bits.
+    // A zero length is flagged from the vector and replaced by 1.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [2*DIFF_W-1:0] square_s3[0:5];
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [  DIFF_W-1:0] square_in[0:5];
+    reg  [         2:0] zero_s3;
+    reg  [     N_W-1:0] n_u_s4;
+    reg  [     N_W-1:0] n_v_s4;
+    reg  [     N_W-1:0] n_w_s4;
+
+    assign square_in[0] = ux_s2;
+    assign square_in[1] = uy_s2;
+    assign square_in[2] = vx_s2;
+    assign square_in[3] = vy_s2;
+    assign square_in[4] = wx_s2;
+    assign square_in[5] = wy_s2;
+
+    genvar term;
+
+    generate
+        for (term = 0; term < 6; term = term + 1) begin : g_square
+            ahs_tf_mul #(
+                .A_W     (DIFF_W),
+                .B_W     (DIFF_W),
+                .A_SIGNED(1),
+                .B_SIGNED(1)
+            ) u_mul_square (
+                .clk  (clk),
+                .mul_a(square_in[term]),
+                .mul_b(square_in[term]),
+                .mul_p(square_s3[term])
+            );
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        zero_s3[0] <= (ux_s2 == {DIFF_W{1'b0}}) && (uy_s2 == {DIFF_W{1'b0}});
+        zero_s3[1] <= (vx_s2 == {DIFF_W{1'b0}}) && (vy_s2 == {DIFF_W{1'b0}});
+        zero_s3[2] <= (wx_s2 == {DIFF_W{1'b0}}) && (wy_s2 == {DIFF_W{1'b0}});
+    end
+
+    always @(posedge clk) begin
+        n_u_s4 <= ({2'b00, square_s3[0][SQUARE_W-1:0]} + {2'b00, square_s3[1][SQUARE_W-1:0]})
+            | {{(N_W - 1) {1'b0}}, zero_s3[0]};
+        n_v_s4 <= ({2'b00, square_s3[2][SQUARE_W-1:0]} + {2'b00, square_s3[3][SQUARE_W-1:0]})
+            | {{(N_W - 1) {1'b0}}, zero_s3[1]};
+        n_w_s4 <= ({2'b00, square_s3[4][SQUARE_W-1:0]} + {2'b00, square_s3[5][SQUARE_W-1:0]})
+            | {{(N_W - 1) {1'b0}}, zero_s3[2]};
+    end
+
+    // ------------------------------------------------------------------------
+    // Reciprocal lengths
+    // ------------------------------------------------------------------------
+    wire [  Y_W-1:0] y_u;
+    wire [  Y_W-1:0] y_v;
+    wire [  Y_W-1:0] y_w;
+    wire [  E_W-1:0] e_u;
+    wire [  E_W-1:0] e_v;
+    wire [  E_W-1:0] e_w;
+    wire [LEN_W-1:0] len_u;
+    wire [LEN_W-1:0] len_v;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [LEN_W-1:0] len_w;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    ahs_tf_rsqrt u_rsqrt_u (
+        .clk      (clk),
+        .rsqrt_n  (n_u_s4),
+        .rsqrt_y  (y_u),
+        .rsqrt_e  (e_u),
+        .rsqrt_len(len_u)
+    );
+
+    ahs_tf_rsqrt u_rsqrt_v (
+        .clk      (clk),
+        .rsqrt_n  (n_v_s4),
+        .rsqrt_y  (y_v),
+        .rsqrt_e  (e_v),
+        .rsqrt_len(len_v)
+    );
+
+    ahs_tf_rsqrt u_rsqrt_w (
+        .clk      (clk),
+        .rsqrt_n  (n_w_s4),
+        .rsqrt_y  (y_w),
+        .rsqrt_e  (e_w),
+        .rsqrt_len(len_w)
+    );
+
+    // ------------------------------------------------------------------------
+    // Curvature: unit chord vectors
+    // ------------------------------------------------------------------------
+    wire [  4*DIFF_W-1:0] chord_at_y;
+    wire [     2*E_W-1:0] e_uv_h;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [DIFF_W+Y_W-1:0] unit_p_s11  [0:3];
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [    DIFF_W-1:0] unit_in     [0:3];
+    wire [       Y_W-1:0] unit_y      [0:3];
+    wire [       E_W-1:0] unit_e      [0:3];
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [DIFF_W+Y_W-1:0] unit_shifted[0:3];
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg  [       H_W-1:0] unit_s12    [0:3];
+
+    ahs_tf_delay #(
+        .WIDTH (4 * DIFF_W),
+        .STAGES(STAGE_Y - STAGE_DIFF)
+    ) u_delay_chords (
+        .clk      (clk),
+        .delay_in ({vy_s2, vx_s2, uy_s2, ux_s2}),
+        .delay_out(chord_at_y)
+    );
+
+    ahs_tf_delay #(
+        .WIDTH (2 * E_W),
+        .STAGES(1)
+    ) u_delay_e_uv (
+        .clk      (clk),
+        .delay_in ({e_v, e_u}),
+        .delay_out(e_uv_h)
+    );
+
+    assign unit_in[0] = chord_at_y[0+:DIFF_W];
+    assign unit_in[1] = chord_at_y[DIFF_W+:DIFF_W];
+    assign unit_in[2] = chord_at_y[2*DIFF_W+:DIFF_W];
+    assign unit_in[3] = chord_at_y[3*DIFF_W+:DIFF_W];
+    assign unit_y[0]  = y_u;
+    assign unit_y[1]  = y_u;
+    assign unit_y[2]  = y_v;
+    assign unit_y[3]  = y_v;
+    assign unit_e[0]  = e_uv_h[0+:E_W];
+    assign unit_e[1]  = e_uv_h[0+:E_W];
+    assign unit_e[2]  = e_uv_h[E_W+:E_W];
+    assign unit_e[3]  = e_uv_h[E_W+:E_W];
+
+    // hux = (ux yu) >> (17 - eu), and likewise for uy, vx and vy; each lies
+    // within 2^16 (1 + 2^-14) in size.
+    generate
+        for (term = 0; term < 4; term = term + 1) begin : g_unit
+            ahs_tf_mul #(
+                .A_W     (DIFF_W),
+                .B_W     (Y_W),
+                .A_SIGNED(1),
+                .B_SIGNED(0)
+            ) u_mul_unit (
+                .clk  (clk),
+                .mul_a(unit_in[term]),
+                .mul_b(unit_y[term]),
+                .mul_p(unit_p_s11[term])
+            );
+
+            assign unit_shifted[term] = $signed(unit_p_s11[term]) >>> (5'd17 - unit_e[term]);
+
+            always @(posedge clk) begin
+                unit_s12[term] <= unit_shifted[term][H_W-1:0];
+            end
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Curvature: sine of the turn and kappa
+    // ------------------------------------------------------------------------
+    wire [CROSS_W-1:0] cross_a_s13;
+    wire [CROSS_W-1:0] cross_b_s13;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [  CROSS_W:0] cross_diff;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg  [    H_W-1:0] sin_s14;
+    wire [    Y_W-1:0] y_w_sin;
+    wire [    E_W-1:0] e_w_kappa;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [H_W+Y_W-1:0] kappa_p_s15;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [H_W+Y_W-1:0] kappa_shifted;
+    reg  [  FIT_W-1:0] kappa_s16;
+
+    ahs_tf_mul #(
+        .A_W     (H_W),
+        .B_W     (H_W),
+        .A_SIGNED(1),
+        .B_SIGNED(1)
+    ) u_mul_cross_a (
+        .clk  (clk),
+        .mul_a(unit_s12[0]),
+        .mul_b(unit_s12[3]),
+        .mul_p(cross_a_s13)
+    );
+
+    ahs_tf_mul #(
+        .A_W     (H_W),
+        .B_W     (H_W),
+        .A_SIGNED(1),
+        .B_SIGNED(1)
+    ) u_mul_cross_b (
+        .clk  (clk),
+        .mul_a(unit_s12[1]),
+        .mul_b(unit_s12[2]),
+        .mul_p(cross_b_s13)
+    );
+
+    assign cross_diff = {cross_a_s13[CROSS_W-1], cross_a_s13} - {cross_b_s13[CROSS_W-1], cross_b_s13};
+
+    always @(posedge clk) begin
+        sin_s14 <= cross_diff[16+:H_W];
+    end
+
+    ahs_tf_delay #(
+        .WIDTH (Y_W),
+        .STAGES(STAGE_SIN - STAGE_Y)
+    ) u_delay_y_w (
+        .clk      (clk),
+        .delay_in (y_w),
+        .delay_out(y_w_sin)
+    );
+
+    ahs_tf_delay #(
+        .WIDTH (E_W),
+        .STAGES(STAGE_SIN + 1 - STAGE_Y)
+    ) u_delay_e_w (
+        .clk      (clk),
+        .delay_in (e_w),
+        .delay_out(e_w_kappa)
+    );
+
+    ahs_tf_mul #(
+        .A_W     (H_W),
+        .B_W     (Y_W),
+        .A_SIGNED(1),
+        .B_SIGNED(0)
+    ) u_mul_kappa (
+        .clk  (clk),
+        .mul_a(sin_s14),
+        .mul_b(y_w_sin),
+        .mul_p(kappa_p_s15)
+    );
+
+    assign kappa_shifted = $signed(kappa_p_s15) >>> (5'd16 - e_w_kappa);
+
+    always @(posedge clk) begin
+        kappa_s16 <= saturate({{(40 - H_W - Y_W) {kappa_shifted[H_W+Y_W-1]}}, kappa_shifted});
+    end
+
+    // ------------------------------------------------------------------------
+    // Dip: chord sum and its reciprocal
+    // ------------------------------------------------------------------------
+    reg  [SUM_W-1:0] chord_sum_s13;
+    reg  [LEN_W-1:0] len_u_s13;
+    wire [SUM_W-1:0] chord_sum;
+    wire [  G_W-1:0] recip_g;
+    wire [  P_W-1:0] recip_p;
+    wire [NUM_W-1:0] recip_num_norm;
+
+    assign chord_sum = {1'b0, len_u} + {1'b0, len_v};
+
+    always @(posedge clk) begin
+        chord_sum_s13 <= chord_sum | {{(SUM_W - 1) {1'b0}}, (chord_sum == {SUM_W{1'b0}})};
+        len_u_s13     <= len_u;
+    end
+
+    ahs_tf_recip u_recip (
+        .clk           (clk),
+        .recip_den     (chord_sum_s13),
+        .recip_num     (len_u_s13),
+        .recip_g       (recip_g),
+        .recip_p       (recip_p),
+        .recip_num_norm(recip_num_norm)
+    );
+
+    // ------------------------------------------------------------------------
+    // Dip: tan lambda and the middle-hit fraction
+    // ------------------------------------------------------------------------
+    wire [    DIFF_W-1:0] dzca_g;
+    wire [    DIFF_W-1:0] dzca_frac;
+    wire [    DIFF_W-1:0] dzba_dz;
+    wire [DIFF_W+G_W-1:0] tanl_p_s19;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [ NUM_W+G_W-1:0] frac_p_s19;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg  [       P_W-1:0] p_s19;
+    wire [          39:0] tanl_scaled;
+    wire [          39:0] tanl_shifted;
+    reg  [     FIT_W-1:0] tanl_s20;
+    reg  [    FRAC_W-1:0] frac_s20;
+
+    ahs_tf_delay #(
+        .WIDTH (DIFF_W),
+        .STAGES(STAGE_G - STAGE_DIFF)
+    ) u_delay_dzca_g (
+        .clk      (clk),
+        .delay_in (dzca_s2),
+        .delay_out(dzca_g)
+    );
+
+    ahs_tf_delay #(
+        .WIDTH (DIFF_W),
+        .STAGES(2)
+    ) u_delay_dzca_frac (
+        .clk      (clk),
+        .delay_in (dzca_g),
+        .delay_out(dzca_frac)
+    );
+
+    ahs_tf_delay #(
+        .WIDTH (DIFF_W),
+        .STAGES(STAGE_DZ - 1 - STAGE_DIFF)
+    ) u_delay_dzba (
+        .clk      (clk),
+        .delay_in (dzba_s2),
+        .delay_out(dzba_dz)
+    );
+
+    ahs_tf_mul #(
+        .A_W     (DIFF_W),
+        .B_W     (G_W),
+        .A_SIGNED(1),
+        .B_SIGNED(0)
+    ) u_mul_tanl (
+        .clk  (clk),
+        .mul_a(dzca_g),
+        .mul_b(recip_g),
+        .mul_p(tanl_p_s19)
+    );
+
+    ahs_tf_mul #(
+        .A_W(NUM_W),
+        .B_W(G_W)
+    ) u_mul_frac (
+        .clk  (clk),
+        .mul_a(recip_num_norm),
+        .mul_b(recip_g),
+        .mul_p(frac_p_s19)
+    );
+
+    always @(posedge clk) begin
+        p_s19 <= recip_p;
+    end
+
+    // The shift is right by 19 - p, or left by p - 19 for p above 19: the
+    // product is taken 3 bits up and then shifted right by 22 - p.
+    assign tanl_scaled = {{(40 - DIFF_W - G_W - 3) {tanl_p_s19[DIFF_W+G_W-1]}}, tanl_p_s19, 3'b000};
+    assign tanl_shifted = $signed(tanl_scaled) >>> (5'd22 - p_s19);
+
+    always @(posedge clk) begin
+        tanl_s20 <= saturate(tanl_shifted);
+        frac_s20 <= frac_p_s19[18+:FRAC_W];
+    end
+
+    // ------------------------------------------------------------------------
+    // Dip: middle-hit residual
+    // ------------------------------------------------------------------------
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [DIFF_W+FRAC_W-1:0] dz_p_s21;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg  [        FIT_W-1:0] dz_s22;
+
+    ahs_tf_mul #(
+        .A_W     (DIFF_W),
+        .B_W     (FRAC_W),
+        .A_SIGNED(1),
+        .B_SIGNED(0)
+    ) u_mul_dz (
+        .clk  (clk),
+        .mul_a(dzca_frac),
+        .mul_b(frac_s20),
+        .mul_p(dz_p_s21)
+    );
+
+    always @(posedge clk) begin
+        dz_s22 <= {{(FIT_W - DIFF_W - 8) {dzba_dz[DIFF_W-1]}}, dzba_dz, 8'd0}
+            - {{(FIT_W - DIFF_W - FRAC_W + 8) {dz_p_s21[DIFF_W+FRAC_W-1]}}, dz_p_s21[DIFF_W+FRAC_W-1:8]};
+    end
+
+    // ------------------------------------------------------------------------
+    // Results at the cut stage
+    // ------------------------------------------------------------------------
+    wire [FIT_W-1:0] kappa_cut;
+    wire [FIT_W-1:0] tanl_cut;
+    reg  [FIT_W-1:0] kappa_last;
+    reg  [FIT_W-1:0] tanl_last;
+    reg  [FIT_W-1:0] dz_last;
+
+    ahs_tf_delay #(
+        .WIDTH (FIT_W),
+        .STAGES(STAGE_DZ - STAGE_KAPPA)
+    ) u_delay_kappa (
+        .clk      (clk),
+        .delay_in (kappa_s16),
+        .delay_out(kappa_cut)
+    );
+
+    ahs_tf_delay #(
+        .WIDTH (FIT_W),
+        .STAGES(STAGE_DZ - STAGE_TANL)
+    ) u_delay_tanl (
+        .clk      (clk),
+        .delay_in (tanl_s20),
+        .delay_out(tanl_cut)
+    );
+
+    always @(posedge clk) begin
+        kappa_last <= kappa_cut;
+        tanl_last  <= tanl_cut;
+        dz_last    <= dz_s22;
+    end
+
+    // ------------------------------------------------------------------------
+    // Cuts of the step
+    // ------------------------------------------------------------------------
+    // The header record sets the cuts for the tracks behind it. The negated
+    // limits are kept so that each test is a pair of compares.
+    reg [AHS_TF_CHARGE_W-1:0] cut_charge;
+    reg [FIT_W-1:0] cut_kappa_max;
+    reg [FIT_W-1:0] cut_dz_max;
+    reg signed [FIT_W:0] cut_kappa_min;
+    reg signed [FIT_W:0] cut_dz_min;
+    wire header_cut = stage_valid[STAGE_DZ] && (kind_cut == AHS_TF_KIND_HEADER);
+    wire [FIT_W-1:0] step_kappa_max = payload_cut[AHS_TF_SH_KAPPA_LSB+:FIT_W];
+    wire [FIT_W-1:0] step_dz_max = payload_cut[AHS_TF_SH_DZ_LSB+:FIT_W];
+    wire signed [FIT_W:0] kappa_wide = {kappa_cut[FIT_W-1], kappa_cut};
+    wire signed [FIT_W:0] dz_wide = {dz_s22[FIT_W-1], dz_s22};
+    reg kappa_ok_last;
+    reg dz_ok_last;
+    reg charge_ok_last;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            cut_charge    <= AHS_TF_CHARGE_ANY;
+            cut_kappa_max <= {FIT_W{1'b0}};
+            cut_dz_max    <= {FIT_W{1'b0}};
+            cut_kappa_min <= {(FIT_W + 1) {1'b0}};
+            cut_dz_min    <= {(FIT_W + 1) {1'b0}};
+        end else if (header_cut) begin
+            cut_charge    <= payload_cut[AHS_TF_SH_CHARGE_LSB+:AHS_TF_CHARGE_W];
+            cut_kappa_max <= step_kappa_max;
+            cut_dz_max    <= step_dz_max;
+            cut_kappa_min <= -$signed({1'b0, step_kappa_max});
+            cut_dz_min    <= -$signed({1'b0, step_dz_max});
+        end
+    end
+
+    always @(posedge clk) begin
+        kappa_ok_last <= (kappa_wide <= $signed(
+            {1'b0, cut_kappa_max}
+        )) && (kappa_wide >= cut_kappa_min);
+        dz_ok_last <= (dz_wide <= $signed({1'b0, cut_dz_max})) && (dz_wide >= cut_dz_min);
+        case (cut_charge)
+            AHS_TF_CHARGE_POS: charge_ok_last <= !kappa_cut[FIT_W-1];
+            AHS_TF_CHARGE_NEG: charge_ok_last <= kappa_cut[FIT_W-1] || (kappa_cut == {FIT_W{1'b0}});
+            default: charge_ok_last <= 1'b1;
+        endcase
+    end
+
+    // ------------------------------------------------------------------------
+    // Verdict, rejection counts and outputs
+    // ------------------------------------------------------------------------
+    wire              item_last = stage_valid[STAGE_CUT];
+    wire              track_last = item_last && (kind_last == AHS_TF_KIND_TRACK);
+    wire              trailer_last = item_last && (kind_last == AHS_TF_KIND_TRAILER);
+    wire              header_last = item_last && (kind_last == AHS_TF_KIND_HEADER);
+    wire              reject_kappa = track_last && !kappa_ok_last;
+    wire              reject_dz = track_last && kappa_ok_last && !dz_ok_last;
+    wire              reject_charge = track_last && kappa_ok_last && dz_ok_last && !charge_ok_last;
+    wire              track_pass = track_last && kappa_ok_last && dz_ok_last && charge_ok_last;
+    reg  [ CNT_W-1:0] rej_kappa_count;
+    reg  [ CNT_W-1:0] rej_dz_count;
+    reg  [ CNT_W-1:0] rej_charge_count;
+    reg  [STEP_W-1:0] step_filled;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rej_kappa_count  <= {CNT_W{1'b0}};
+            rej_dz_count     <= {CNT_W{1'b0}};
+            rej_charge_count <= {CNT_W{1'b0}};
+        end else if (header_last || trailer_last) begin
+            rej_kappa_count  <= {CNT_W{1'b0}};
+            rej_dz_count     <= {CNT_W{1'b0}};
+            rej_charge_count <= {CNT_W{1'b0}};
+        end else begin
+            if (reject_kappa) begin
+                rej_kappa_count <= count_up(rej_kappa_count);
+            end
+            if (reject_dz) begin
+                rej_dz_count <= count_up(rej_dz_count);
+            end
+            if (reject_charge) begin
+                rej_charge_count <= count_up(rej_charge_count);
+            end
+        end
+    end
+
+    always @(*) begin
+        step_filled = payload_last;
+        if (kind_last == AHS_TF_KIND_TRAILER) begin
+            step_filled[AHS_TF_ST_REJ_K_LSB+:CNT_W]  = rej_kappa_count;
+            step_filled[AHS_TF_ST_REJ_DZ_LSB+:CNT_W] = rej_dz_count;
+            step_filled[AHS_TF_ST_REJ_Q_LSB+:CNT_W]  = rej_charge_count;
+        end
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            fo_valid   <= 1'b0;
+            fit_credit <= 1'b0;
+            ev_reject  <= {AHS_TF_REJ_CAUSES{1'b0}};
+            ev_track   <= 1'b0;
+        end else begin
+            fo_valid   <= item_last && ((kind_last != AHS_TF_KIND_TRACK) || track_pass);
+            fit_credit <= track_last && !track_pass;
+            ev_reject  <= {reject_charge, reject_dz, reject_kappa};
+            ev_track   <= track_pass;
+        end
+    end
+
+    always @(posedge clk) begin
+        fo_kind  <= kind_last;
+        fo_word  <= payload_last[0+:3*AHS_TF_WORD_W];
+        fo_prev  <= payload_last[3*AHS_TF_WORD_W+:3];
+        fo_kappa <= kappa_last;
+        fo_tanl  <= tanl_last;
+        fo_dz    <= dz_last;
+        fo_step  <= step_filled;
+    end
+
+    assign fit_idle = !(|stage_valid) && !fo_valid;
+
+endmodule
