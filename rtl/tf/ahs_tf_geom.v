@@ -56,7 +56,12 @@ module ahs_tf_geom #(
     localparam LANES     = 2;
     localparam FIELD_W   = 16;
     localparam PIXEL_W   = AHS_TF_PIXEL_W;
-    localparam PRODUCT_W = PIXEL_W + 1 + FIELD_W;
+    localparam WIDE_W    = FIELD_W + AHS_TF_STEP_FRAC;
+    localparam COORDS    = 4;
+    localparam COORD_X   = 0;
+    localparam COORD_Y   = 1;
+    localparam COORD_Z   = 2;
+    localparam COORD_PHI = 3;
     localparam EVENT_W   = AHS_TF_EPOCH_W + AHS_TF_BUCKET_W + AHS_TF_SKIP_W + AHS_TF_SEQ_W + 1;
     // verilog_format: on
 
@@ -177,50 +182,32 @@ module ahs_tf_geom #(
     // ------------------------------------------------------------------------
     // Position lanes
     // ------------------------------------------------------------------------
-    // Stage 1 looks up the entry and forms the four products, stage 2 adds
-    // the offsets. Only product bits 23:8 reach a 16-bit result.
+    // Stage 1 looks up the entry, stage 2 multiplies and adds the offset at
+    // full width and keeps bits 23:8, so the floor of the position formula
+    // is exact. The lookup and the product are kept in separate clocks.
     reg [               LANES-1:0] hit_valid_s1;
     reg [               LANES-1:0] hit_unused_s1;
     reg [ LANES*AHS_TF_WORD_W-1:0] hit_word_s1;
     reg [LANES*AHS_TF_LAYER_W-1:0] hit_layer_s1;
-    reg [       LANES*FIELD_W-1:0] x0_s1;
-    reg [       LANES*FIELD_W-1:0] y0_s1;
-    reg [       LANES*FIELD_W-1:0] z0_s1;
-    reg [       LANES*FIELD_W-1:0] phi0_s1;
-    reg [       LANES*FIELD_W-1:0] x_step_s1;
-    reg [       LANES*FIELD_W-1:0] y_step_s1;
-    reg [       LANES*FIELD_W-1:0] z_step_s1;
-    reg [       LANES*FIELD_W-1:0] phi_step_s1;
+    reg [LANES*COORDS*FIELD_W-1:0] base_s1;
+    reg [LANES*COORDS*FIELD_W-1:0] step_s1;
+    reg [LANES*COORDS*PIXEL_W-1:0] pixel_s1;
 
     reg [               LANES-1:0] hit_valid_s2;
     reg [               LANES-1:0] hit_unused_s2;
     reg [ LANES*AHS_TF_WORD_W-1:0] hit_word_s2;
     reg [LANES*AHS_TF_LAYER_W-1:0] hit_layer_s2;
-    reg [       LANES*FIELD_W-1:0] x_s2;
-    reg [       LANES*FIELD_W-1:0] y_s2;
-    reg [       LANES*FIELD_W-1:0] z_s2;
-    reg [       LANES*FIELD_W-1:0] phi_s2;
+    reg [LANES*COORDS*FIELD_W-1:0] coord_s2;
 
     genvar lane;
+    genvar coord;
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
             wire    [ AHS_TF_WORD_W-1:0] word = rx_hit_word[lane*AHS_TF_WORD_W+:AHS_TF_WORD_W];
             wire    [ AHS_TF_LINK_W-1:0] hit_link = word[AHS_TF_LINK_LSB+:AHS_TF_LINK_W];
-            wire    [       PIXEL_W-1:0] column = word[AHS_TF_COL_LSB+:PIXEL_W];
-            wire    [       PIXEL_W-1:0] row = word[AHS_TF_ROW_LSB+:PIXEL_W];
             reg     [AHS_TF_LAYER_W-1:0] layer;
-            reg     [       FIELD_W-1:0] x0;
-            reg     [       FIELD_W-1:0] y0;
-            reg     [       FIELD_W-1:0] z0;
-            reg     [       FIELD_W-1:0] ux;
-            reg     [       FIELD_W-1:0] uy;
-            reg     [       FIELD_W-1:0] vz;
-            reg     [       FIELD_W-1:0] phi0;
-            reg     [       FIELD_W-1:0] dphi;
-            wire    [     PRODUCT_W-1:0] x_product;
-            wire    [     PRODUCT_W-1:0] y_product;
-            wire    [     PRODUCT_W-1:0] z_product;
-            wire    [     PRODUCT_W-1:0] phi_product;
+            reg     [COORDS*FIELD_W-1:0] base;
+            reg     [COORDS*FIELD_W-1:0] step;
             wire                         used;
 
             integer                      index;
@@ -228,36 +215,28 @@ module ahs_tf_geom #(
             // Links at or beyond LINKS read as unused entries.
             always @(*) begin
                 layer = AHS_TF_LAYER_UNUSED;
-                x0    = {FIELD_W{1'b0}};
-                y0    = {FIELD_W{1'b0}};
-                z0    = {FIELD_W{1'b0}};
-                ux    = {FIELD_W{1'b0}};
-                uy    = {FIELD_W{1'b0}};
-                vz    = {FIELD_W{1'b0}};
-                phi0  = {FIELD_W{1'b0}};
-                dphi  = {FIELD_W{1'b0}};
+                base  = {(COORDS * FIELD_W) {1'b0}};
+                step  = {(COORDS * FIELD_W) {1'b0}};
                 for (index = 0; index < LINKS; index = index + 1) begin
                     if (hit_link == index[AHS_TF_LINK_W-1:0]) begin
                         layer = layer_q[index*AHS_TF_LAYER_W+:AHS_TF_LAYER_W];
-                        x0    = x0_q[index*FIELD_W+:FIELD_W];
-                        y0    = y0_q[index*FIELD_W+:FIELD_W];
-                        z0    = z0_q[index*FIELD_W+:FIELD_W];
-                        ux    = ux_q[index*FIELD_W+:FIELD_W];
-                        uy    = uy_q[index*FIELD_W+:FIELD_W];
-                        vz    = vz_q[index*FIELD_W+:FIELD_W];
-                        phi0  = phi0_q[index*FIELD_W+:FIELD_W];
-                        dphi  = dphi_q[index*FIELD_W+:FIELD_W];
+                        base = {
+                            phi0_q[index*FIELD_W+:FIELD_W],
+                            z0_q[index*FIELD_W+:FIELD_W],
+                            y0_q[index*FIELD_W+:FIELD_W],
+                            x0_q[index*FIELD_W+:FIELD_W]
+                        };
+                        step = {
+                            dphi_q[index*FIELD_W+:FIELD_W],
+                            vz_q[index*FIELD_W+:FIELD_W],
+                            uy_q[index*FIELD_W+:FIELD_W],
+                            ux_q[index*FIELD_W+:FIELD_W]
+                        };
                     end
                 end
             end
 
             assign used = (layer != AHS_TF_LAYER_UNUSED);
-
-            // unsigned pixel index times signed step
-            assign x_product = $signed({1'b0, column}) * $signed(ux);
-            assign y_product = $signed({1'b0, column}) * $signed(uy);
-            assign z_product = $signed({1'b0, row}) * $signed(vz);
-            assign phi_product = $signed({1'b0, column}) * $signed(dphi);
 
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
@@ -275,16 +254,8 @@ module ahs_tf_geom #(
 
             always @(posedge clk) begin
                 if (rx_hit_valid[lane]) begin
-                    hit_word_s1[lane*AHS_TF_WORD_W+:AHS_TF_WORD_W] <= word;
+                    hit_word_s1[lane*AHS_TF_WORD_W+:AHS_TF_WORD_W]    <= word;
                     hit_layer_s1[lane*AHS_TF_LAYER_W+:AHS_TF_LAYER_W] <= layer;
-                    x0_s1[lane*FIELD_W+:FIELD_W] <= x0;
-                    y0_s1[lane*FIELD_W+:FIELD_W] <= y0;
-                    z0_s1[lane*FIELD_W+:FIELD_W] <= z0;
-                    phi0_s1[lane*FIELD_W+:FIELD_W] <= phi0;
-                    x_step_s1[lane*FIELD_W+:FIELD_W] <= x_product[AHS_TF_STEP_FRAC+:FIELD_W];
-                    y_step_s1[lane*FIELD_W+:FIELD_W] <= y_product[AHS_TF_STEP_FRAC+:FIELD_W];
-                    z_step_s1[lane*FIELD_W+:FIELD_W] <= z_product[AHS_TF_STEP_FRAC+:FIELD_W];
-                    phi_step_s1[lane*FIELD_W+:FIELD_W] <= phi_product[AHS_TF_STEP_FRAC+:FIELD_W];
                 end
                 if (hit_valid_s1[lane] || hit_unused_s1[lane]) begin
                     hit_word_s2[lane*AHS_TF_WORD_W+:AHS_TF_WORD_W] <=
@@ -293,27 +264,66 @@ module ahs_tf_geom #(
                 if (hit_valid_s1[lane]) begin
                     hit_layer_s2[lane*AHS_TF_LAYER_W+:AHS_TF_LAYER_W] <=
                         hit_layer_s1[lane*AHS_TF_LAYER_W+:AHS_TF_LAYER_W];
-                    x_s2[lane*FIELD_W+:FIELD_W] <= x0_s1[lane*FIELD_W+:FIELD_W] +
-                        x_step_s1[lane*FIELD_W+:FIELD_W];
-                    y_s2[lane*FIELD_W+:FIELD_W] <= y0_s1[lane*FIELD_W+:FIELD_W] +
-                        y_step_s1[lane*FIELD_W+:FIELD_W];
-                    z_s2[lane*FIELD_W+:FIELD_W] <= z0_s1[lane*FIELD_W+:FIELD_W] +
-                        z_step_s1[lane*FIELD_W+:FIELD_W];
-                    phi_s2[lane*FIELD_W+:FIELD_W] <= phi0_s1[lane*FIELD_W+:FIELD_W] +
-                        phi_step_s1[lane*FIELD_W+:FIELD_W];
                 end
             end
 
-            // Product bits above 23 only repeat the sign, and bits 7:0 are
-            // shifted out.
-            wire unused_product = ^{x_product[PRODUCT_W-1:AHS_TF_STEP_FRAC+FIELD_W],
-                                    x_product[AHS_TF_STEP_FRAC-1:0],
-                                    y_product[PRODUCT_W-1:AHS_TF_STEP_FRAC+FIELD_W],
-                                    y_product[AHS_TF_STEP_FRAC-1:0],
-                                    z_product[PRODUCT_W-1:AHS_TF_STEP_FRAC+FIELD_W],
-                                    z_product[AHS_TF_STEP_FRAC-1:0],
-                                    phi_product[PRODUCT_W-1:AHS_TF_STEP_FRAC+FIELD_W],
-                                    phi_product[AHS_TF_STEP_FRAC-1:0]};
+            for (coord = 0; coord < COORDS; coord = coord + 1) begin : g_coord
+                localparam SLOT = lane * COORDS + coord;
+
+                wire [WIDE_W-1:0] step_wide;
+                reg [PIXEL_W*WIDE_W-1:0] rows;
+                wire [WIDE_W-1:0] sum;
+
+                integer row;
+
+                // Each coordinate keeps its own copy of the pixel index, so
+                // that the product rows see a small fanout.
+                wire        [  PIXEL_W-1:0] pixel = (coord == COORD_Z) ? word[AHS_TF_ROW_LSB+:PIXEL_W] :
+                    word[AHS_TF_COL_LSB+:PIXEL_W];
+
+                always @(posedge clk) begin
+                    if (rx_hit_valid[lane]) begin
+                        base_s1[SLOT*FIELD_W+:FIELD_W]  <= base[coord*FIELD_W+:FIELD_W];
+                        step_s1[SLOT*FIELD_W+:FIELD_W]  <= step[coord*FIELD_W+:FIELD_W];
+                        pixel_s1[SLOT*PIXEL_W+:PIXEL_W] <= pixel;
+                    end
+                end
+
+                // The unsigned pixel index times the signed step is written as
+                // one shifted row per pixel bit, so that the rows and the
+                // offset share one adder tree with a single carry chain.
+                assign step_wide = {
+                    {(WIDE_W - FIELD_W) {step_s1[SLOT*FIELD_W+FIELD_W-1]}},
+                    step_s1[SLOT*FIELD_W+:FIELD_W]
+                };
+
+                always @(*) begin
+                    rows = {(PIXEL_W * WIDE_W) {1'b0}};
+                    for (row = 0; row < PIXEL_W; row = row + 1) begin
+                        if (pixel_s1[SLOT*PIXEL_W+row]) begin
+                            rows[row*WIDE_W+:WIDE_W] = step_wide << row;
+                        end
+                    end
+                end
+
+                assign sum = {base_s1[SLOT*FIELD_W+:FIELD_W], {AHS_TF_STEP_FRAC{1'b0}}} +
+                    rows[0*WIDE_W+:WIDE_W] + rows[1*WIDE_W+:WIDE_W] + rows[2*WIDE_W+:WIDE_W] +
+                    rows[3*WIDE_W+:WIDE_W] + rows[4*WIDE_W+:WIDE_W] + rows[5*WIDE_W+:WIDE_W] +
+                    rows[6*WIDE_W+:WIDE_W] + rows[7*WIDE_W+:WIDE_W];
+
+                always @(posedge clk) begin
+                    if (hit_valid_s1[lane]) begin
+                        coord_s2[SLOT*FIELD_W+:FIELD_W] <= sum[AHS_TF_STEP_FRAC+:FIELD_W];
+                    end
+                end
+
+                wire unused_bits = ^sum[AHS_TF_STEP_FRAC-1:0];
+            end
+
+            assign gh_x[lane*FIELD_W+:FIELD_W] = coord_s2[(lane*COORDS+COORD_X)*FIELD_W+:FIELD_W];
+            assign gh_y[lane*FIELD_W+:FIELD_W] = coord_s2[(lane*COORDS+COORD_Y)*FIELD_W+:FIELD_W];
+            assign gh_z[lane*FIELD_W+:FIELD_W] = coord_s2[(lane*COORDS+COORD_Z)*FIELD_W+:FIELD_W];
+            assign gh_phi[lane*FIELD_W+:FIELD_W] = coord_s2[(lane*COORDS+COORD_PHI)*FIELD_W+:FIELD_W];
         end
     endgenerate
 
@@ -321,10 +331,6 @@ module ahs_tf_geom #(
     assign gh_unused = hit_unused_s2;
     assign gh_word   = hit_word_s2;
     assign gh_layer  = hit_layer_s2;
-    assign gh_x      = x_s2;
-    assign gh_y      = y_s2;
-    assign gh_z      = z_s2;
-    assign gh_phi    = phi_s2;
 
     // ------------------------------------------------------------------------
     // Slice events

@@ -39,7 +39,7 @@ module ahs_tf_slice_rx (
     localparam LANES      = 2;
     localparam PTR_W      = $clog2(AHS_TF_IN_DEPTH);
     localparam ENTRY_W    = AHS_TF_DATA_W + AHS_TF_KEEP_W + AHS_TF_USER_W + 2;
-    localparam BEATS_W    = AHS_TF_COUNT_W - 2;
+    localparam BEATS_W    = AHS_TF_COUNT_W - 3;
     localparam WORDS_W    = 4;
     localparam PAIR_W     = 2;
     localparam GAP_W      = 2;
@@ -184,7 +184,8 @@ module ahs_tf_slice_rx (
     // Slice state
     // ------------------------------------------------------------------------
     reg  [                1:0] rx_state_q;
-    reg  [        BEATS_W-1:0] beats_left_q;
+    reg  [        BEATS_W-1:0] full_left_q;
+    reg                        partial_due_q;
     reg  [        WORDS_W-1:0] last_words_q;
     reg  [  AHS_TF_KEEP_W-1:0] last_keep_q;
     reg  [         PAIR_W-1:0] pair_q;
@@ -215,7 +216,7 @@ module ahs_tf_slice_rx (
 
     integer                     word;
 
-    assign header_beats = head_count[AHS_TF_COUNT_W-1:3] + {{(BEATS_W - 1) {1'b0}}, (head_count[2:0] != 3'd0)};
+    assign header_beats = head_count[AHS_TF_COUNT_W-1:3];
     assign header_last_words = (head_count[2:0] == 3'd0) ? WORDS_FULL : {1'b0, head_count[2:0]};
 
     always @(*) begin
@@ -235,7 +236,8 @@ module ahs_tf_slice_rx (
     // the first failing rule is reported.
     wire [         WORDS_W-1:0] beat_words;
     wire [         WORDS_W-1:0] pair_end;
-    wire                        beat_is_last_data;
+    wire                        full_none;
+    wire                        data_due;
     wire [   AHS_TF_KEEP_W-1:0] beat_keep_expect;
     wire                        fail_order;
     wire                        fail_count;
@@ -247,14 +249,14 @@ module ahs_tf_slice_rx (
     wire                        beat_fails;
     wire                        header_in_slice;
 
-    assign beat_is_last_data = (beats_left_q == {{(BEATS_W - 1) {1'b0}}, 1'b1});
-    assign beat_words = beat_is_last_data ? last_words_q : WORDS_FULL;
-    assign beat_keep_expect = beat_is_last_data ? last_keep_q : KEEP_ALL;
+    assign full_none = (full_left_q == {BEATS_W{1'b0}});
+    assign data_due = !full_none || partial_due_q;
+    assign beat_words = full_none ? last_words_q : WORDS_FULL;
+    assign beat_keep_expect = full_none ? last_keep_q : KEEP_ALL;
 
     assign header_in_slice = state_inside && head_is_header;
     assign fail_order = state_between ? !head_is_header : (head_is_header || (head_user == 2'd3));
-    assign fail_count = state_inside && ((head_is_trailer && (beats_left_q != {BEATS_W{1'b0}})) ||
-        (head_is_data && (beats_left_q == {BEATS_W{1'b0}})));
+    assign fail_count = state_inside && ((head_is_trailer && data_due) || (head_is_data && !data_due));
     assign fail_marker = (head_is_header && (head_marker != AHS_TF_IN_HDR_MARK)) ||
         (head_is_trailer && (head_marker != AHS_TF_IN_TRL_MARK));
     assign fail_keep = head_is_data ? (head_keep != beat_keep_expect) : (head_keep != KEEP_ALL);
@@ -312,7 +314,8 @@ module ahs_tf_slice_rx (
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             rx_state_q         <= RX_BETWEEN;
-            beats_left_q       <= {BEATS_W{1'b0}};
+            full_left_q        <= {BEATS_W{1'b0}};
+            partial_due_q      <= 1'b0;
             last_words_q       <= WORDS_FULL;
             last_keep_q        <= KEEP_ALL;
             pair_q             <= {PAIR_W{1'b0}};
@@ -344,7 +347,8 @@ module ahs_tf_slice_rx (
                 end
             end else if (do_start) begin
                 rx_state_q     <= RX_INSIDE;
-                beats_left_q   <= header_beats;
+                full_left_q    <= header_beats;
+                partial_due_q  <= (head_count[2:0] != 3'd0);
                 last_words_q   <= header_last_words;
                 last_keep_q    <= header_last_keep;
                 pair_q         <= {PAIR_W{1'b0}};
@@ -352,8 +356,12 @@ module ahs_tf_slice_rx (
                 slice_bucket_q <= head_bucket;
             end else if (do_hits) begin
                 if (pair_done) begin
-                    pair_q       <= {PAIR_W{1'b0}};
-                    beats_left_q <= beats_left_q - 1'b1;
+                    pair_q <= {PAIR_W{1'b0}};
+                    if (full_none) begin
+                        partial_due_q <= 1'b0;
+                    end else begin
+                        full_left_q <= full_left_q - 1'b1;
+                    end
                 end else begin
                     pair_q <= pair_q + 1'b1;
                 end
