@@ -89,6 +89,7 @@ module ahs_tf_top #(
     wire                                rx_discard;
     wire [        AHS_TF_FMT_KINDS-1:0] rx_fmt_error;
     wire                                rx_idle;
+    wire                                rx_held;
 
     // geometry to store
     wire [               HIT_LANES-1:0] gh_valid;
@@ -176,7 +177,8 @@ module ahs_tf_top #(
         .rx_commit_lost   (rx_commit_lost),
         .rx_discard       (rx_discard),
         .rx_fmt_error     (rx_fmt_error),
-        .rx_idle          (rx_idle)
+        .rx_idle          (rx_idle),
+        .rx_held          (rx_held)
     );
 
     // =========================================================================
@@ -559,6 +561,7 @@ module ahs_tf_top #(
         .geo_rd_index    (geo_rd_index),
         .geo_rd_data     (geo_rd_data),
         .rx_idle         (rx_idle),
+        .rx_held         (rx_held),
         .core_idle       (core_idle),
         .fit_idle        (fit_idle),
         .st_slot_state   (st_slot_state),
