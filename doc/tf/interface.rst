@@ -128,22 +128,22 @@ The receiver checks every beat against the format and discards a slice
 that fails any check. It keeps one of three states: between slices, inside
 a slice, or skipping. The checks and their kinds are given below, in the
 order in which they are applied to a beat. Only the first failing check of
-a beat counts.
+a beat counts against its slice.
 
-====== ========= ==========================================================
-Kind   Name      The beat fails when
-====== ========= ==========================================================
-0      ORDER     between slices, it is not a header; inside a slice, it is
-                 a header, or its type is 3
-1      COUNT     inside a slice, it is a trailer while a data beat is
-                 still due, or a data beat when the trailer is due
-2      MARKER    it is a header or trailer with a wrong marker
-3      KEEP      its ``s_axis_tkeep`` is not as section 3.1 requires
-4      LAST      it is a header or data beat with ``s_axis_tlast``, or a
-                 trailer without it
-5      MATCH     it is a trailer whose epoch or bucket number differs from
-                 the header's
-====== ========= ==========================================================
+========= ==========================================================
+Check     The beat fails when
+========= ==========================================================
+ORDER     between slices, it is not a header; inside a slice, it is
+          a header, or its type is 3
+COUNT     inside a slice, it is a trailer while a data beat is
+          still due, or a data beat when the trailer is due
+MARKER    it is a header or trailer with a wrong marker
+KEEP      its ``s_axis_tkeep`` is not as section 3.1 requires
+LAST      it is a header or data beat with ``s_axis_tlast``, or a
+          trailer without it
+MATCH     it is a trailer whose epoch or bucket number differs from
+          the header's
+========= ==========================================================
 
 A slice that fails is discarded whole, including any of its hits already
 stored, and the counter of its kind (section 9.3) increments once. It
@@ -153,7 +153,9 @@ checks or counts. A header beat always ends a skip and is taken as the
 start of a new slice, so a lost trailer costs only its own slice. A
 failing beat that carries ``s_axis_tlast`` ends the slice itself, and no
 skip follows. A header that arrives inside a slice fails that slice with
-ORDER and starts the next one. A beat that fails between slices starts a
+ORDER and starts the next one. A header that ends a slice or a skip is
+checked as the first beat of the new slice, so a malformed one also fails
+the new slice under its own kind. A beat that fails between slices starts a
 skip in the same way, counted once as ORDER.
 
 A slice whose trailer passes every check is accepted. Each accepted slice
@@ -535,7 +537,7 @@ but every slot reads 0 while the block is idle.
 ------------
 
 Each counter is 32 bits wide and saturates. A write of any value to a
-counter clears it. A clear that meets events in the same clock leaves the
+counter clears it, whatever its strobes. A clear that meets events in the same clock leaves the
 counter equal to the number of those events. Counts of an accepted slice
 (HITS, UNUSED, DROP_*, TAKEN) are added when its trailer is accepted, so a
 discarded slice adds only its format count.
