@@ -42,17 +42,20 @@ module ahs_tf_slice_rx (
     localparam BEATS_W    = AHS_TF_COUNT_W - 3;
     localparam WORDS_W    = 4;
     localparam PAIR_W     = 2;
-    localparam GAP_W      = 2;
+    localparam GAP_W      = $clog2(AHS_TF_GEOM_STAGES + 2);
     localparam INFLIGHT_W = AHS_TF_GEOM_STAGES;
 
-    localparam [PTR_W:0]         FIFO_FULL = AHS_TF_IN_DEPTH;
-    localparam [AHS_TF_KEEP_W-1:0] KEEP_ALL = {AHS_TF_KEEP_W{1'b1}};
-    localparam [WORDS_W-1:0]     WORDS_FULL = AHS_TF_WORDS;
+    localparam [PTR_W:0]           FIFO_FULL  = AHS_TF_IN_DEPTH;
+    localparam [AHS_TF_KEEP_W-1:0] KEEP_ALL   = {AHS_TF_KEEP_W{1'b1}};
+    localparam [WORDS_W-1:0]       WORDS_FULL = AHS_TF_WORDS;
+
+    localparam [AHS_TF_USER_W-1:0] BEAT_INVALID = 2'd3;
     // verilog_format: on
 
-    // The store shows a start in st_slot_ready three clocks after rx_start,
-    // and rx_start is registered here, so a start may be decided only once
-    // the previous one is reflected. Starts are then four clocks apart.
+    // The store shows a start in st_slot_ready AHS_TF_GEOM_STAGES + 1 clocks
+    // after rx_start, and rx_start is registered here, so the next start is
+    // decided only once the previous one is reflected. Starts are then
+    // AHS_TF_GEOM_STAGES + 2 clocks apart.
     localparam [GAP_W-1:0] GAP_OPEN = AHS_TF_GEOM_STAGES + 1;
 
     // verilog_format: off
@@ -170,6 +173,7 @@ module ahs_tf_slice_rx (
     wire                       head_is_header = (head_user == AHS_TF_BEAT_HEADER);
     wire                       head_is_data = (head_user == AHS_TF_BEAT_DATA);
     wire                       head_is_trailer = (head_user == AHS_TF_BEAT_TRAILER);
+    wire                       head_is_invalid = (head_user == BEAT_INVALID);
 
     wire [                7:0] head_marker = head_data[AHS_TF_MARK_LSB+:8];
     wire [ AHS_TF_EPOCH_W-1:0] head_epoch = head_data[AHS_TF_EPOCH_LSB+:AHS_TF_EPOCH_W];
@@ -255,7 +259,7 @@ module ahs_tf_slice_rx (
     assign beat_keep_expect = full_none ? last_keep_q : KEEP_ALL;
 
     assign header_in_slice = state_inside && head_is_header;
-    assign fail_order = state_between ? !head_is_header : (head_is_header || (head_user == 2'd3));
+    assign fail_order = state_between ? !head_is_header : (head_is_header || head_is_invalid);
     assign fail_count = state_inside && ((head_is_trailer && data_due) || (head_is_data && !data_due));
     assign fail_marker = (head_is_header && (head_marker != AHS_TF_IN_HDR_MARK)) ||
         (head_is_trailer && (head_marker != AHS_TF_IN_TRL_MARK));
