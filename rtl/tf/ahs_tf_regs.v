@@ -41,6 +41,7 @@ module ahs_tf_regs #(
     input  wire [31:0] geo_rd_data,
     // status
     input  wire        rx_idle,
+    input  wire        rx_held,
     input  wire        core_idle,
     input  wire        fit_idle,
     input  wire [ 5:0] st_slot_state,
@@ -425,7 +426,7 @@ module ahs_tf_regs #(
             AHS_TF_REG_CTRL:      global_value = ctrl_value;
             AHS_TF_REG_STATUS: begin
                 global_value[0]   = status_idle;
-                global_value[1]   = !enable_q && rx_idle;
+                global_value[1]   = rx_held;
                 global_value[7:2] = st_slot_state;
             end
             AHS_TF_REG_WT:        global_value = wt_value;

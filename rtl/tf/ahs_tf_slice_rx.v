@@ -27,7 +27,8 @@ module ahs_tf_slice_rx (
     output wire         rx_commit_lost,
     output wire         rx_discard,
     output wire [  5:0] rx_fmt_error,
-    output wire         rx_idle
+    output wire         rx_idle,
+    output wire         rx_held
 );
 
     `include "ahs_tf_defs.vh"
@@ -461,6 +462,8 @@ module ahs_tf_slice_rx (
             inflight_q <= {inflight_q[INFLIGHT_W-2:0], output_busy};
         end
     end
+
+    assign rx_held = input_held;
 
     assign rx_idle = input_held && fifo_empty && (rx_state_q == RX_BETWEEN) && !output_busy &&
         (inflight_q == {INFLIGHT_W{1'b0}});
