@@ -256,18 +256,16 @@ module ahs_tf_hit_store #(
         end
     end
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            st_slot_state <= 6'd0;
-        end else begin
-            for (s = 0; s < SLOTS; s = s + 1) begin
-                case (state_q[s])
-                    SLOT_FREE:     st_slot_state[2*s+:2] <= 2'd0;
-                    SLOT_LOADING:  st_slot_state[2*s+:2] <= 2'd1;
-                    SLOT_COMPLETE: st_slot_state[2*s+:2] <= 2'd2;
-                    default:       st_slot_state[2*s+:2] <= 2'd3;
-                endcase
-            end
+    // Slot codes for STATUS, in the clock of the state itself so that idle
+    // and free slots read together
+    always @(*) begin
+        for (s = 0; s < SLOTS; s = s + 1) begin
+            case (state_q[s])
+                SLOT_FREE:     st_slot_state[2*s+:2] = 2'd0;
+                SLOT_LOADING:  st_slot_state[2*s+:2] = 2'd1;
+                SLOT_COMPLETE: st_slot_state[2*s+:2] = 2'd2;
+                default:       st_slot_state[2*s+:2] = 2'd3;
+            endcase
         end
     end
 

@@ -1,0 +1,216 @@
+// ============================================================================
+// ahs_tf_hit_store_chk.sv : hit store assertions
+// ============================================================================
+module ahs_tf_hit_store_chk #(
+    parameter H = 32
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire [ 1:0] gh_valid,
+    input wire [ 1:0] gh_unused,
+    input wire        gs_start,
+    input wire        gs_commit,
+    input wire        gs_discard,
+    input wire        st_slot_ready,
+    input wire        st_commit,
+    input wire [20:0] st_commit_taken,
+    input wire [ 5:0] st_slot_state,
+    input wire        core_idle,
+    input wire        sq_valid,
+    input wire [ 1:0] sq_slot,
+    input wire [ 1:0] sq_prev_slot,
+    input wire        sq_adjacent,
+    input wire        sq_take,
+    input wire        sd_valid,
+    input wire [ 1:0] sd_slot,
+    input wire        scan_idle,
+    input wire        enum_idle,
+    input wire [ 8:0] slot_states,
+    input wire [ 2:0] slot_release,
+    input wire        loading,
+    input wire        drained
+);
+
+    // verilog_format: off
+    localparam [2:0] SLOT_COMPLETE = 3'd2;
+    localparam [2:0] SLOT_ACTIVE   = 3'd3;
+    localparam [2:0] SLOT_DONE     = 3'd4;
+    localparam       SLOTS         = 3;
+    // verilog_format: on
+
+    // ------------------------------------------------------------------------
+    // Checker state
+    // ------------------------------------------------------------------------
+    // Checks start one cycle after reset ends
+    reg     armed_q;
+    reg     active_q;
+    wire    checking;
+    integer s;
+
+    initial begin
+        armed_q = 1'b0;
+    end
+
+    always @(posedge clk) begin
+        armed_q <= 1'b1;
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            active_q <= 1'b0;
+        end else begin
+            active_q <= 1'b1;
+        end
+    end
+
+    assign checking = armed_q && active_q;
+
+    // Steps taken by the scan and not yet ended, with the slots they read.
+    // Steps end in the order they are taken.
+    reg [2:0] step_slot_q[0:SLOTS-1];
+    reg [2:0] step_prev_q[0:SLOTS-1];
+    reg [1:0] steps_q;
+    reg [2:0] step_slot_next[0:SLOTS-1];
+    reg [2:0] step_prev_next[0:SLOTS-1];
+    reg [2:0] read_by_step;
+    reg [1:0] steps_after_end;
+
+    // A slot code 3'b100 marks no slot
+    always @(*) begin
+        read_by_step = 3'b000;
+        for (s = 0; s < SLOTS; s = s + 1) begin
+            if (s < steps_q) begin
+                read_by_step[step_slot_q[s][1:0]] = 1'b1;
+                if (!step_prev_q[s][2]) begin
+                    read_by_step[step_prev_q[s][1:0]] = 1'b1;
+                end
+            end
+        end
+    end
+
+    always @(*) begin
+        for (s = 0; s < SLOTS; s = s + 1) begin
+            step_slot_next[s] = step_slot_q[s];
+            step_prev_next[s] = step_prev_q[s];
+        end
+        steps_after_end = steps_q;
+        if (sd_valid) begin
+            step_slot_next[0] = step_slot_q[1];
+            step_prev_next[0] = step_prev_q[1];
+            step_slot_next[1] = step_slot_q[2];
+            step_prev_next[1] = step_prev_q[2];
+            steps_after_end   = steps_q - 2'd1;
+        end
+        if (sq_take) begin
+            step_slot_next[steps_after_end] = {1'b0, sq_slot};
+            step_prev_next[steps_after_end] = sq_adjacent ? {1'b0, sq_prev_slot} : 3'b100;
+        end
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            for (s = 0; s < SLOTS; s = s + 1) begin
+                step_slot_q[s] <= 3'b100;
+                step_prev_q[s] <= 3'b100;
+            end
+            steps_q <= 2'd0;
+        end else begin
+            for (s = 0; s < SLOTS; s = s + 1) begin
+                step_slot_q[s] <= step_slot_next[s];
+                step_prev_q[s] <= step_prev_next[s];
+            end
+            steps_q <= steps_after_end + {1'b0, sq_take};
+        end
+    end
+
+    wire [2:0] slot_done = {
+        slot_states[8:6] == SLOT_DONE, slot_states[5:3] == SLOT_DONE, slot_states[2:0] == SLOT_DONE
+    };
+    wire [2:0] state_taken = slot_states[3*sq_slot+:3];
+    wire [2:0] state_prev = slot_states[3*sq_prev_slot+:3];
+    wire [2:0] state_ended = slot_states[3*sd_slot+:3];
+    wire prev_in_use = (state_prev == SLOT_ACTIVE) || (state_prev == SLOT_DONE);
+    wire units_quiet = drained && scan_idle && enum_idle && !sq_valid && !loading;
+    wire [1:0] events = {1'b0, gs_start} + {1'b0, gs_commit} + {1'b0, gs_discard};
+    wire [6:0] taken_in = st_commit_taken[6:0];
+    wire [6:0] taken_mid = st_commit_taken[13:7];
+    wire [6:0] taken_out = st_commit_taken[20:14];
+
+    // ------------------------------------------------------------------------
+    // Slice events from the geometry lanes
+    // ------------------------------------------------------------------------
+    a_start_with_free_slot :
+    assert property (@(posedge clk) disable iff (!checking) gs_start |-> st_slot_ready);
+
+    a_one_event_per_clock :
+    assert property (@(posedge clk) disable iff (!checking)
+        events <= 2'd1 && (events == 2'd0 || (gh_valid == 2'b00 && gh_unused == 2'b00)));
+
+    a_end_while_loading :
+    assert property (@(posedge clk) disable iff (!checking) gs_commit || gs_discard |-> loading);
+
+    a_hits_while_loading :
+    assert property (@(posedge clk) disable iff (!checking) gh_valid != 2'b00 |-> loading);
+
+    a_taken_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+        st_commit |-> taken_in <= H && taken_mid <= H && taken_out <= H);
+
+    // ------------------------------------------------------------------------
+    // Slot ownership
+    // ------------------------------------------------------------------------
+    a_take_complete_slot :
+    assert property (@(posedge clk) disable iff (!checking) sq_take |-> sq_valid && state_taken == SLOT_COMPLETE);
+
+    a_take_keeps_previous :
+    assert property (@(posedge clk) disable iff (!checking) sq_take && sq_adjacent |-> prev_in_use);
+
+    a_end_of_running_step :
+    assert property (@(posedge clk) disable iff (!checking)
+        sd_valid |-> steps_q != 2'd0 && {1'b0, sd_slot} == step_slot_q[0] && state_ended == SLOT_ACTIVE);
+
+    a_no_release_while_read :
+    assert property (@(posedge clk) disable iff (!checking) (slot_release & read_by_step) == 3'b000);
+
+    a_release_after_done :
+    assert property (@(posedge clk) disable iff (!checking) (slot_release & ~slot_done) == 3'b000);
+
+    // Every slot is free once the receiver has drained and the step units
+    // have nothing left
+    a_no_slot_leak :
+    assert property (@(posedge clk) disable iff (!checking) units_quiet [* 3] |-> st_slot_state == 6'd0);
+
+    a_idle_slots_free :
+    assert property (@(posedge clk) disable iff (!checking) core_idle |-> st_slot_state == 6'd0);
+
+endmodule
+
+bind ahs_tf_hit_store ahs_tf_hit_store_chk #(
+    .H(H)
+) u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .gh_valid       (gh_valid),
+    .gh_unused      (gh_unused),
+    .gs_start       (gs_start),
+    .gs_commit      (gs_commit),
+    .gs_discard     (gs_discard),
+    .st_slot_ready  (st_slot_ready),
+    .st_commit      (st_commit),
+    .st_commit_taken(st_commit_taken),
+    .st_slot_state  (st_slot_state),
+    .core_idle      (core_idle),
+    .sq_valid       (sq_valid),
+    .sq_slot        (sq_slot),
+    .sq_prev_slot   (sq_prev_slot),
+    .sq_adjacent    (sq_adjacent),
+    .sq_take        (sq_take),
+    .sd_valid       (sd_valid),
+    .sd_slot        (sd_slot),
+    .scan_idle      (scan_idle),
+    .enum_idle      (enum_idle),
+    .slot_states    ({state_q[2], state_q[1], state_q[0]}),
+    .slot_release   (slot_release),
+    .loading        (loading),
+    .drained        (drained)
+);

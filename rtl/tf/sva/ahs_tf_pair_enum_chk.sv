@@ -1,0 +1,201 @@
+// ============================================================================
+// ahs_tf_pair_enum_chk.sv : pair enumerator assertions
+// ============================================================================
+module ahs_tf_pair_enum_chk #(
+    parameter H         = 32,
+    parameter OUT_DEPTH = 64
+) (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       sr_valid,
+    input wire [                1:0] sr_kind,
+    input wire                       sr_pop,
+    input wire                       fit_credit,
+    input wire                       out_credit,
+    input wire                       sd_valid,
+    input wire [                1:0] sd_slot,
+    input wire                       fi_valid,
+    input wire [                1:0] fi_kind,
+    input wire [                2:0] fi_prev,
+    input wire                       enum_idle,
+    input wire                       fire,
+    input wire                       fire_pair,
+    input wire                       load,
+    input wire [$clog2(OUT_DEPTH):0] credit,
+    input wire                       seed_prev,
+    input wire [            2*H-1:0] inner_first,
+    input wire [            2*H-1:0] outer_first,
+    input wire [        $clog2(H):0] inner_number,
+    input wire [        $clog2(H):0] outer_number,
+    input wire                       e1_valid,
+    input wire [                1:0] e1_kind,
+    input wire [                1:0] e1_step_slot
+);
+
+    // verilog_format: off
+    localparam       INDEX_W      = $clog2(H);
+    localparam       NUMBER_W     = INDEX_W + 1;
+    localparam       CREDIT_W     = $clog2(OUT_DEPTH) + 1;
+    localparam [1:0] KIND_TRACK   = 2'd0;
+    localparam [1:0] KIND_HEADER  = 2'd1;
+    localparam [1:0] KIND_TRAILER = 2'd2;
+
+    localparam integer        OUT_DEPTH_I = OUT_DEPTH;
+    localparam [CREDIT_W-1:0] CREDIT_MAX  = OUT_DEPTH_I[CREDIT_W-1:0];
+    // verilog_format: on
+
+    // ------------------------------------------------------------------------
+    // Checker state
+    // ------------------------------------------------------------------------
+    reg  armed_q;
+    reg  active_q;
+    wire checking;
+
+    initial begin
+        armed_q = 1'b0;
+    end
+
+    always @(posedge clk) begin
+        armed_q <= 1'b1;
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            active_q <= 1'b0;
+        end else begin
+            active_q <= 1'b1;
+        end
+    end
+
+    assign checking = armed_q && active_q;
+
+    // Items seen by the fit, the slot of the open step and the last pair of
+    // the current seed
+    reg                   in_step_q;
+    reg                   e1_in_step_q;
+    reg  [           1:0] e1_slot_q;
+    reg                   pair_seen_q;
+    reg  [2*NUMBER_W-1:0] last_pair_q;
+
+    wire [2*NUMBER_W-1:0] pair = {inner_number, outer_number};
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            in_step_q    <= 1'b0;
+            e1_in_step_q <= 1'b0;
+            e1_slot_q    <= 2'd0;
+            pair_seen_q  <= 1'b0;
+            last_pair_q  <= {2 * NUMBER_W{1'b0}};
+        end else begin
+            if (fi_valid && (fi_kind == KIND_HEADER)) begin
+                in_step_q <= 1'b1;
+            end else if (fi_valid && (fi_kind == KIND_TRAILER)) begin
+                in_step_q <= 1'b0;
+            end
+
+            if (e1_valid && (e1_kind == KIND_HEADER)) begin
+                e1_in_step_q <= 1'b1;
+                e1_slot_q    <= e1_step_slot;
+            end else if (e1_valid && (e1_kind == KIND_TRAILER)) begin
+                e1_in_step_q <= 1'b0;
+            end
+
+            if (load) begin
+                pair_seen_q <= 1'b0;
+            end else if (fire_pair) begin
+                pair_seen_q <= 1'b1;
+                last_pair_q <= pair;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Credits
+    // ------------------------------------------------------------------------
+    a_credit_bound :
+    assert property (@(posedge clk) disable iff (!checking) credit <= CREDIT_MAX);
+
+    a_issue_with_credit :
+    assert property (@(posedge clk) disable iff (!checking) fire |-> credit != {CREDIT_W{1'b0}});
+
+    a_no_return_beyond_depth :
+    assert property (@(posedge clk) disable iff (!checking)
+        credit == CREDIT_MAX && !fire |-> !fit_credit && !out_credit);
+
+    // ------------------------------------------------------------------------
+    // Items in step order
+    // ------------------------------------------------------------------------
+    a_header_between_steps :
+    assert property (@(posedge clk) disable iff (!checking) fi_valid && fi_kind == KIND_HEADER |-> !in_step_q);
+
+    a_track_inside_step :
+    assert property (@(posedge clk) disable iff (!checking) fi_valid && fi_kind == KIND_TRACK |-> in_step_q);
+
+    a_trailer_inside_step :
+    assert property (@(posedge clk) disable iff (!checking) fi_valid && fi_kind == KIND_TRAILER |-> in_step_q);
+
+    a_fit_kind_known :
+    assert property (@(posedge clk) disable iff (!checking) fi_valid |-> fi_kind != 2'd3);
+
+    a_step_ends_own_slot :
+    assert property (@(posedge clk) disable iff (!checking) sd_valid |-> e1_in_step_q && sd_slot == e1_slot_q);
+
+    a_record_kind_known :
+    assert property (@(posedge clk) disable iff (!checking) load |-> sr_valid && sr_kind != 2'd3);
+
+    a_pop_on_load :
+    assert property (@(posedge clk) disable iff (!checking) sr_pop == load);
+
+    // ------------------------------------------------------------------------
+    // Pairs
+    // ------------------------------------------------------------------------
+    a_pair_exists :
+    assert property (@(posedge clk) disable iff (!checking)
+        fire_pair |-> inner_first != {2 * H{1'b0}} && outer_first != {2 * H{1'b0}});
+
+    a_pair_order :
+    assert property (@(posedge clk) disable iff (!checking) fire_pair && pair_seen_q |-> pair > last_pair_q);
+
+    // Exactly once: a seed of B - 1 never pairs two hits of B - 1
+    a_exactly_once_issue :
+    assert property (@(posedge clk) disable iff (!checking)
+        fire_pair && seed_prev && !inner_number[INDEX_W] |-> outer_number[INDEX_W]);
+
+    a_exactly_once_fit :
+    assert property (@(posedge clk) disable iff (!checking) fi_valid && fi_kind == KIND_TRACK |-> fi_prev != 3'b111);
+
+    a_idle_quiet :
+    assert property (@(posedge clk) disable iff (!checking) enum_idle |-> !fire && !e1_valid && !fi_valid);
+
+endmodule
+
+bind ahs_tf_pair_enum ahs_tf_pair_enum_chk #(
+    .H        (H),
+    .OUT_DEPTH(OUT_DEPTH)
+) u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .sr_valid    (sr_valid),
+    .sr_kind     (sr_kind),
+    .sr_pop      (sr_pop),
+    .fit_credit  (fit_credit),
+    .out_credit  (out_credit),
+    .sd_valid    (sd_valid),
+    .sd_slot     (sd_slot),
+    .fi_valid    (fi_valid),
+    .fi_kind     (fi_kind),
+    .fi_prev     (fi_prev),
+    .enum_idle   (enum_idle),
+    .fire        (fire),
+    .fire_pair   (fire_pair),
+    .load        (load),
+    .credit      (credit_q),
+    .seed_prev   (seed_prev_q),
+    .inner_first (inner_first),
+    .outer_first (outer_first),
+    .inner_number(inner_number),
+    .outer_number(outer_number),
+    .e1_valid    (e1_valid_q),
+    .e1_kind     (e1_kind_q),
+    .e1_step_slot(e1_step_slot_q)
+);
