@@ -1,0 +1,447 @@
+// ============================================================================
+// tb_tf_top.sv : top-level testbench of ahs_tf_top
+// ============================================================================
+`timescale 1ps / 1ps
+
+module tb_tf_top;
+  import ahs_tb_pkg::*;
+  import ahs_tf_model_pkg::*;
+  import ahs_tf_accuracy_pkg::*;
+  import ahs_tf_tb_pkg::*;
+
+  parameter int LINKS     = 12;
+  parameter int H         = 32;
+  parameter int OUT_DEPTH = 64;
+
+  localparam longint PERIOD = 2222;
+
+  // ==========================================================================
+  // Clock and reset pin
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #(PERIOD / 2) clk = ~clk;
+
+  // A falling edge clears every asynchronously reset flop
+  initial begin
+    #1;
+    rst_n = 1'b0;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic         s_axis_tvalid;
+  logic         s_axis_tready;
+  logic [255:0] s_axis_tdata;
+  logic [ 31:0] s_axis_tkeep;
+  logic         s_axis_tlast;
+  logic [  1:0] s_axis_tuser;
+  logic         m_axis_tvalid;
+  logic         m_axis_tready;
+  logic [255:0] m_axis_tdata;
+  logic [ 31:0] m_axis_tkeep;
+  logic         m_axis_tlast;
+  logic [  1:0] m_axis_tuser;
+  logic         apb_psel;
+  logic         apb_penable;
+  logic         apb_pwrite;
+  logic [ 11:0] apb_paddr;
+  logic [ 31:0] apb_pwdata;
+  logic [  3:0] apb_pstrb;
+  logic [  2:0] apb_pprot;
+  logic [ 31:0] apb_prdata;
+  logic         apb_pready;
+  logic         apb_pslverr;
+
+  ahs_tf_top #(
+      .LINKS    (LINKS),
+      .H        (H),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tkeep (s_axis_tkeep),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tuser (s_axis_tuser),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tkeep (m_axis_tkeep),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .apb_psel     (apb_psel),
+      .apb_penable  (apb_penable),
+      .apb_pwrite   (apb_pwrite),
+      .apb_paddr    (apb_paddr),
+      .apb_pwdata   (apb_pwdata),
+      .apb_pstrb    (apb_pstrb),
+      .apb_pprot    (apb_pprot),
+      .apb_prdata   (apb_prdata),
+      .apb_pready   (apb_pready),
+      .apb_pslverr  (apb_pslverr)
+  );
+
+  // ==========================================================================
+  // Bus-functional models
+  // ==========================================================================
+  longint seed;
+  string  test_name;
+
+  ahs_tf_slice_src u_src (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(s_axis_tvalid),
+      .tready(s_axis_tready),
+      .tdata (s_axis_tdata),
+      .tkeep (s_axis_tkeep),
+      .tlast (s_axis_tlast),
+      .tuser (s_axis_tuser)
+  );
+
+  ahs_tf_track_sink u_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .seed  (seed),
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready),
+      .tdata (m_axis_tdata),
+      .tkeep (m_axis_tkeep),
+      .tlast (m_axis_tlast),
+      .tuser (m_axis_tuser)
+  );
+
+  ahs_apb_master u_apb (
+      .clk    (clk),
+      .psel   (apb_psel),
+      .penable(apb_penable),
+      .pwrite (apb_pwrite),
+      .paddr  (apb_paddr),
+      .pwdata (apb_pwdata),
+      .pstrb  (apb_pstrb),
+      .pprot  (apb_pprot),
+      .prdata (apb_prdata),
+      .pready (apb_pready),
+      .pslverr(apb_pslverr)
+  );
+
+  // ==========================================================================
+  // Model and register shadows
+  // ==========================================================================
+  tf_model      model;
+  tf_settings_t settings;       // value of the registers now
+  tf_settings_t versions[$];    // one per settings write since the reset
+  longint       version_done[$];
+  int           version_used;
+  bit           ctrl_enable;
+  bit           counters_quiet = 1'b1;
+
+  // ==========================================================================
+  // Input monitor
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (s_axis_tvalid === 1'b1) begin
+      in_valid++;
+      if (s_axis_tready !== 1'b1) in_held++;
+    end
+    if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1) begin
+      in_beats++;
+      model.beat(s_axis_tdata, s_axis_tkeep, s_axis_tlast, s_axis_tuser, cycle);
+    end
+    if (!ctrl_enable) model.enable_break = 1'b1;
+  end
+
+  // No port takes or offers a transfer while the reset pin is low
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      check(s_axis_tready !== 1'b1, "s_axis_tready high while the reset pin is low");
+      check(apb_pready !== 1'b1, "apb_pready high while the reset pin is low");
+    end
+  end
+
+  // ==========================================================================
+  // Packet checks
+  // ==========================================================================
+  int     packets_checked;
+  int     tracks_checked;
+  int     accuracy_applied;
+  longint latency_max;
+  longint latency_sum;
+  longint cands_total;
+  bit     found[string];
+  int     triple_seen[string];
+  int     mismatch_reports;
+
+  function automatic string track_key(input bit [29:0] bucket, input bit [31:0] inner, input bit [31:0] middle,
+                                      input bit [31:0] outer, input bit [2:0] prev);
+    return $sformatf("%0d %07x %07x %07x %0d", bucket, inner[31:5], middle[31:5], outer[31:5], prev);
+  endfunction
+
+  function automatic bit same_packet(input tf_packet a, input tf_packet b);
+    bit [255:0] ta[$];
+    bit [255:0] tb[$];
+    if (a.header != b.header || a.trailer != b.trailer) return 1'b0;
+    if (a.tracks.size() != b.tracks.size()) return 1'b0;
+    ta = a.tracks;
+    tb = b.tracks;
+    ta.sort();
+    tb.sort();
+    foreach (ta[i]) if (ta[i] != tb[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void report_difference(input tf_step s, input tf_packet exp, input tf_packet got);
+    bit [255:0] ta[$];
+    bit [255:0] tb[$];
+    int         shown;
+    if (mismatch_reports >= 10) return;
+    mismatch_reports++;
+    $display("[%0t] step %0d (B %0d, epoch %0d, adjacent %0d) differs from the model", $time, s.index,
+             s.bucket, s.epoch, s.adjacent);
+    if (exp.header != got.header) $display("  header  got %h\n          exp %h", got.header, exp.header);
+    if (exp.trailer != got.trailer)
+      for (int w = 0; w < 8; w++)
+        if (word_of(exp.trailer, w) != word_of(got.trailer, w))
+          $display("  trailer word %0d got %08x exp %08x", w, word_of(got.trailer, w), word_of(exp.trailer, w));
+    ta = exp.tracks;
+    tb = got.tracks;
+    $display("  tracks got %0d exp %0d", tb.size(), ta.size());
+    shown = 0;
+    foreach (ta[i]) begin
+      int at[$];
+      at = tb.find_first_index(x) with (x == ta[i]);
+      if (at.size() == 0 && shown < 6) begin
+        $display("  missing %h", ta[i]);
+        shown++;
+      end else if (at.size() > 0) tb.delete(at[0]);
+    end
+    foreach (tb[i]) if (i < 6) $display("  extra   %h", tb[i]);
+  endfunction
+
+  function automatic void check_packet(input tf_packet got);
+    tf_step     s;
+    tf_packet   exp;
+    int         low;
+    int         high;
+    int         chosen;
+    string      reason;
+    bit         applied;
+    if (model.pending.size() == 0) begin
+      check(1'b0, $sformatf("packet of B %0d without an accepted slice", got.header[61:32]));
+      return;
+    end
+    s = model.pending.pop_front();
+
+    // settings: any single switch point the specification allows
+    low = version_used;
+    for (int v = version_used + 1; v < versions.size(); v++) if (version_done[v] < s.hdr_cycle) low = v;
+    high = low;
+    for (int v = low + 1; v < versions.size(); v++) if (version_done[v] < got.hdr_cycle) high = v;
+    chosen = -1;
+    for (int v = low; v <= high && chosen < 0; v++) begin
+      exp = predict(s, versions[v], H);
+      if (same_packet(exp, got)) chosen = v;
+    end
+    if (chosen < 0) begin
+      exp = predict(s, versions[low], H);
+      report_difference(s, exp, got);
+      check(1'b0, $sformatf("packet of step %0d (B %0d) equals the model", s.index, s.bucket));
+      chosen = low;
+    end else begin
+      check(1'b1, "packet equals the model");
+    end
+    version_used = chosen;
+    model.add_step_counts(exp);
+    note_step(s, exp, got.trl_cycle);
+    cands_total += exp.cands;
+
+    // accuracy, independently of the model
+    foreach (got.tracks[i]) begin
+      bit ok;
+      ok = check_track(s.geom, got.tracks[i], reason, applied);
+      if (applied) accuracy_applied++;
+      check(ok, $sformatf("track accuracy in B %0d:%s", s.bucket, reason));
+      found[track_key(s.bucket, word_of(got.tracks[i], 0), word_of(got.tracks[i], 1),
+                      word_of(got.tracks[i], 2), got.tracks[i][98:96])] = 1'b1;
+      begin
+        string key;
+        key = $sformatf("%07x %07x %07x", got.tracks[i][31:5], got.tracks[i][63:37], got.tracks[i][95:69]);
+        if (triple_seen.exists(key)) triple_seen[key]++;
+        else triple_seen[key] = 1;
+      end
+    end
+
+    // figures
+    packets_checked++;
+    tracks_checked += got.tracks.size();
+    latency_sum += got.trl_cycle - s.trl_cycle;
+    if (got.trl_cycle - s.trl_cycle > latency_max) latency_max = got.trl_cycle - s.trl_cycle;
+  endfunction
+
+  function automatic void drain_packets();
+    while (out_packets.size() > 0) check_packet(out_packets.pop_front());
+  endfunction
+
+  always @(negedge clk) drain_packets();
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+  function automatic bit is_settings(input bit [11:0] addr);
+    return addr >= 12'h008 && addr <= 12'h02C && addr != 12'h00C;
+  endfunction
+
+  function automatic bit [31:0] masked(input bit [31:0] old, input bit [31:0] data, input bit [3:0] strb);
+    bit [31:0] v;
+    v = old;
+    for (int b = 0; b < 4; b++) if (strb[b]) v[8*b+:8] = data[8*b+:8];
+    return v;
+  endfunction
+
+  // Register value expected on read-back of a settings register
+  function automatic bit [31:0] settings_word(input bit [11:0] addr);
+    case (addr)
+      12'h008: return {29'd0, 2'(settings.charge), ctrl_enable};
+      12'h010: return 32'(settings.wt);
+      12'h014: return 32'(settings.wp_in);
+      12'h018: return 32'(settings.wz_in);
+      12'h01C: return 32'(settings.wp_out);
+      12'h020: return 32'(settings.wz_out);
+      12'h024: return 32'(settings.kappa_max);
+      12'h028: return 32'(settings.dz_max);
+      12'h02C: return 32'(settings.cand_max);
+      default: return 32'd0;
+    endcase
+  endfunction
+
+  function automatic void settings_apply(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb);
+    bit [31:0] v;
+    v = masked(settings_word(addr), data, strb);
+    case (addr)
+      12'h008: begin
+        ctrl_enable     = v[0];
+        settings.charge = int'(v[2:1]);
+      end
+      12'h010: settings.wt = (v[1:0] == 2'd3) ? 2 : int'(v[1:0]);
+      12'h014: settings.wp_in = int'(v[15:0]);
+      12'h018: settings.wz_in = int'(v[15:0]);
+      12'h01C: settings.wp_out = int'(v[15:0]);
+      12'h020: settings.wz_out = int'(v[15:0]);
+      12'h024: settings.kappa_max = longint'(v);
+      12'h028: settings.dz_max = longint'(v);
+      12'h02C: settings.cand_max = (v[3:0] == 4'd0) ? 1 : int'(v[3:0]);
+      default: ;
+    endcase
+  endfunction
+
+  function automatic bit addr_mapped(input bit [11:0] addr);
+    if (addr < 12'h030) return 1'b1;
+    if (addr >= 12'h040 && addr < 12'h040 + 4 * COUNTERS) return 1'b1;
+    if (addr >= 12'h400 && addr < 12'h400 + 32 * LINKS) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A write; expect_err 2 accepts either answer and follows the one seen
+  task automatic reg_write(input bit [11:0] addr, input bit [31:0] data, input int expect_err = 0,
+                           input bit [3:0] strb = 4'hF);
+    bit err;
+    bit [11:0] word_addr;
+    word_addr = {addr[11:2], 2'b00};
+    u_apb.apb_write(addr, data, err, strb);
+    if (expect_err != 2)
+      check(err == expect_err[0], $sformatf("write 0x%03x: PSLVERR %0d, expected %0d", addr, err, expect_err));
+    if (!err && is_settings(word_addr)) begin
+      settings_apply(word_addr, data, strb);
+      versions.push_back(settings);
+      version_done.push_back(cycle - 1);
+    end
+    if (!err && word_addr >= 12'h400 && word_addr < 12'h400 + 32 * LINKS)
+      model.geom_write((word_addr - 12'h400) / 32, (word_addr % 32) / 4, data, strb);
+    if (!err && word_addr >= 12'h040 && word_addr < 12'h040 + 4 * COUNTERS && counters_quiet)
+      model.count[(word_addr - 12'h040) / 4] = 0;
+  endtask
+
+  task automatic reg_read(input bit [11:0] addr, output bit [31:0] data, input bit expect_err = 1'b0);
+    bit err;
+    u_apb.apb_read(addr, data, err);
+    check(err == expect_err, $sformatf("read 0x%03x: PSLVERR %0d, expected %0d", addr, err, expect_err));
+  endtask
+
+  task automatic reg_expect(input bit [11:0] addr, input bit [31:0] value, input bit [31:0] mask = '1,
+                            input string what = "");
+    bit [31:0] data;
+    reg_read(addr, data);
+    check((data & mask) == (value & mask),
+          $sformatf("%s 0x%03x reads 0x%08x, expected 0x%08x (mask 0x%08x)", what, addr, data, value, mask));
+  endtask
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  function automatic void shadows_reset();
+    model.reset();
+    settings     = settings_reset();
+    ctrl_enable  = 1'b0;
+    versions.delete();
+    version_done.delete();
+    versions.push_back(settings);
+    version_done.push_back(-1);
+    version_used = 0;
+  endfunction
+
+  // Pin low for the given clocks from a falling edge; packets already out
+  // are checked, everything in flight is lost
+  task automatic pin_reset(input int clocks, input bit flush_source = 1'b1);
+    @(negedge clk);
+    drain_packets();
+    rst_n = 1'b0;
+    shadows_reset();
+    if (flush_source) u_src.flush();
+    repeat (clocks) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+  longint watchdog_cycles;
+
+  always @(posedge clk) begin
+    if (watchdog_cycles > 0 && cycle > watchdog_cycles) begin
+      $display("[%0t] watchdog: test %s did not finish in %0d clocks", $time, test_name, watchdog_cycles);
+      $display("%0d passed, %0d failed", checks_passed, checks_failed + 1);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  `include "ahs_tf_tests.svh"
+  `include "ahs_tf_tests_more.svh"
+
+  initial begin
+    longint s;
+    if (!$value$plusargs("SEED=%d", s)) s = 1;
+    seed = s;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 400000;
+    rng_seed(seed, 3);
+    geo_links = LINKS;
+    model = new(LINKS, H);
+    shadows_reset();
+    $display("[%0t] test %s seed %0d LINKS %0d H %0d OUT_DEPTH %0d", $time, test_name, seed, LINKS, H,
+             OUT_DEPTH);
+    run_test(test_name);
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    if (checks_failed > 0) $fatal(1, "test %s failed", test_name);
+    $finish;
+  end
+
+endmodule
