@@ -2,9 +2,10 @@
 # ============================================================================
 # draw.py : draws the mutant lines once and writes the table
 # ============================================================================
-"""Draws 15 control and 15 data lines of the RTL with shuf and gives each the
-first fault of a fixed operator list that applies. Run once; later draws only
-add rows. The faults are deliberate test bugs, applied to copies only."""
+"""Draws 15 control and 15 data lines of a block's RTL with shuf and gives
+each the first fault of a fixed operator list that applies. The sorter's rows
+were drawn first; `draw.py tf` adds the track finder's rows once. Later draws
+only add rows. The faults are deliberate test bugs, applied to copies only."""
 import pathlib
 import re
 import subprocess
@@ -32,6 +33,10 @@ TESTS = {
     "ahs_ctrl_status.v": "regs", "ahs_sync_bit.v": "reset_sort",
     "ahs_reset_sync.v": "reset_sort",
 }
+# the track finder's files and their tests; the generated table is left out
+TF_TESTS = {
+}
+
 SKIP = re.compile(r"^\s*(//|`|input|output|inout|wire|reg|integer|genvar|localparam|"
                   r"parameter|module|endmodule|end|begin|else\s*$|\)|assert|cover)"
                   r"|\bfor\s*\(|begin\s*:")
@@ -48,9 +53,9 @@ def first_fault(code):
     return None
 
 
-def shuffled(lines):
+def shuffled(lines, word):
     text = "\n".join(lines) + "\n"
-    seed = subprocess.run(["bash", "-c", "yes axbridge | head -c 65536"],
+    seed = subprocess.run(["bash", "-c", f"yes {word} | head -c 65536"],
                           capture_output=True).stdout
     pathlib.Path("/tmp/ahs_shuf_seed").write_bytes(seed)
     out = subprocess.run(["shuf", "--random-source=/tmp/ahs_shuf_seed"],
@@ -59,11 +64,20 @@ def shuffled(lines):
 
 
 def main():
-    if TABLE.exists():
-        sys.exit("mutants.tsv exists; the draw is done once")
+    block = sys.argv[1] if len(sys.argv) > 1 else "sorter"
+    if block == "sorter":
+        folder, tests, word, prefix = ROOT / "rtl", TESTS, "axbridge", ""
+        if TABLE.exists():
+            sys.exit("mutants.tsv exists; the draw is done once")
+    elif block == "tf":
+        folder, tests, word, prefix = ROOT / "rtl" / "tf", TF_TESTS, "axbridge-tf", "tf/"
+        if not TABLE.exists() or "\ttf/" in TABLE.read_text():
+            sys.exit("the track finder rows are drawn once, after the sorter's")
+    else:
+        sys.exit("usage: draw.py [sorter|tf]")
     candidates = {"control": [], "data": []}
-    for path in sorted((ROOT / "rtl").glob("ahs_*.v")):
-        if path.name not in TESTS:
+    for path in sorted(folder.glob("ahs_*.v")):
+        if path.name not in tests:
             continue
         depth = 0
         for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -85,15 +99,18 @@ def main():
             candidates[kind].append(f"{path.name}\t{number}")
     rows = []
     for kind in ("control", "data"):
-        for entry in shuffled(candidates[kind])[:15]:
+        for entry in shuffled(candidates[kind], word)[:15]:
             name, number = entry.split("\t")
-            code = (ROOT / "rtl" / name).read_text().splitlines()[int(number) - 1]
+            code = (folder / name).read_text().splitlines()[int(number) - 1]
             old, new = first_fault(code.split("//")[0])
-            rows.append((kind, name, number, old, new, TESTS[name], code.strip()))
-    with TABLE.open("w") as table:
-        table.write("# Deliberate test bugs: each row is applied to a copy of rtl/ only.\n")
-        table.write("# id\tkind\tfile\tline\told\tnew\ttest\ttext\n")
-        for index, row in enumerate(rows, 1):
+            rows.append((kind, prefix + name, number, old, new, tests[name], code.strip()))
+    if block == "sorter":
+        with TABLE.open("w") as table:
+            table.write("# Deliberate test bugs: each row is applied to a copy of rtl/ only.\n")
+            table.write("# id\tkind\tfile\tline\told\tnew\ttest\ttext\n")
+    first = 1 + sum(1 for line in TABLE.read_text().splitlines() if re.match(r"M\d+\t", line))
+    with TABLE.open("a") as table:
+        for index, row in enumerate(rows, first):
             table.write(f"M{index:02d}\t" + "\t".join(row) + "\n")
 
 
