@@ -137,10 +137,12 @@ package ahs_tb_pkg;
   longint     time_jump_at[$];
 
   // Output ready driven low (ps), and link edges that begin and end a time
-  // with run_cmd_ready low outside reset
+  // with run_cmd_ready low outside reset and at all
   longint     axis_low_at[$];
   longint     cmd_busy_from[$];
   longint     cmd_busy_to[$];
+  longint     ready_low_from[$];
+  longint     ready_low_to[$];
 
   // Statistics of both domains cleared while idle (ps, 0 never), and the
   // symbol errors sent by then

@@ -208,11 +208,18 @@ module tb_top;
   // ==========================================================================
   longint last_cmd_edge;
 
+  // TS_RESET whose barrier has not completed, and one that met a link reset
+  bit     ts_reset_open;
+  int     ts_reset_hdr;
+  bit     epoch_unsettled;
+  int     epoch_unsettled_hdr;
+
   // Offers a command until it is accepted; returns the acceptance edge or -1
   task automatic run_command(input bit [1:0] code, output longint accept_edge,
                              input int timeout_cycles = 20000);
     int waited;
     accept_edge = -1;
+    settle_epochs();
     @(negedge link_clk);
     run_cmd_valid = 1'b1;
     run_cmd       = code;
@@ -244,20 +251,59 @@ module tb_top;
     if (code == AHS_CMD_TS_RESET) begin
       epoch_new(accept_edge, ~epoch_bit_of[epoch_now()], 1'b1);
       hdr_epochs.push_back(epoch_now());
+      ts_reset_open = 1'b1;
+      ts_reset_hdr  = hdr_epochs.size() - 1;
     end
     if (code == AHS_CMD_RUN_START) seq_relax = 1'b1;
   endfunction
 
   // Times with a command pending, for the outcome bounds of a link reset
   bit cmd_busy_q;
+  bit ready_low_q;
 
   always @(posedge link_clk) begin
     bit busy;
+    bit low;
     busy = (run_cmd_ready !== 1'b1) && link_rst_n && sort_rst_n;
     if (busy && !cmd_busy_q) cmd_busy_from.push_back(link_edge_at($time));
     if (!busy && cmd_busy_q) cmd_busy_to.push_back(link_edge_at($time));
+    if (!busy && cmd_busy_q && run_cmd_ready === 1'b1) ts_reset_open = 1'b0;
     cmd_busy_q = busy;
+    low = (run_cmd_ready !== 1'b1);
+    if (low && !ready_low_q) ready_low_from.push_back(link_edge_at($time));
+    if (!low && ready_low_q) ready_low_to.push_back(link_edge_at($time));
+    ready_low_q = low;
   end
+
+  // ==========================================================================
+  // Header epochs after a cancelled TS_RESET
+  // ==========================================================================
+  // A TS_RESET still pending when a link-domain reset falls starts its epoch
+  // only if the sort domain had taken its barrier. EPOCH tells which once
+  // that barrier and the flush of the reset are over, and the header epoch
+  // of a cancelled one is taken out before the next command.
+  task automatic settle_epochs();
+    bit [31:0] v;
+    bit        err;
+    int        waited;
+    if (!epoch_unsettled) return;
+    repeat (16) @(posedge sort_clk);
+    waited = 0;
+    do begin
+      u_apb.apb_read(AHS_REG_STATUS, v, err);
+      waited++;
+    end while ((err || v[AHS_STATUS_BARRIER] || v[AHS_STATUS_FLUSHING]) && waited < 200000);
+    u_apb.apb_read(AHS_REG_EPOCH, v, err);
+    epoch_unsettled = 1'b0;
+    if (!err && v[7:0] == 8'(epoch_unsettled_hdr - 1)) begin
+      hdr_epochs.delete(epoch_unsettled_hdr);
+      $display("[%0t] TS_RESET cancelled by the link-domain reset, EPOCH %0d", $time, v[7:0]);
+    end else begin
+      check(!err && v[7:0] == 8'(epoch_unsettled_hdr),
+            $sformatf("EPOCH %0d after a TS_RESET met a link-domain reset, expected %0d or %0d", v[7:0],
+                      epoch_unsettled_hdr - 1, epoch_unsettled_hdr));
+    end
+  endtask
 
   task automatic wait_cmd_done(input int timeout_cycles = 100000);
     int waited;
@@ -277,6 +323,11 @@ module tb_top;
   task automatic link_reset_assert();
     link_reset_on.push_back($time);
     link_rst_n = 1'b0;
+    if (ts_reset_open) begin
+      epoch_unsettled     = 1'b1;
+      epoch_unsettled_hdr = ts_reset_hdr;
+      ts_reset_open       = 1'b0;
+    end
   endtask
 
   task automatic link_reset_release();
@@ -301,6 +352,8 @@ module tb_top;
     sort_reset_off.push_back($time);
     hdr_epochs.delete();
     hdr_epochs.push_back(epoch_now());
+    ts_reset_open   = 1'b0;
+    epoch_unsettled = 1'b0;
     seq_relax = 1'b1;
     for (int c = 0; c < CAUSE_N; c++) trailer_sum_at_reset[c] = trailer_sum[c];
   endtask

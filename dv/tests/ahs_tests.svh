@@ -883,6 +883,7 @@ endtask
 `include "ahs_tests_cover.svh"
 `include "ahs_tests_ctrl.svh"
 `include "ahs_tests_epoch.svh"
+`include "ahs_tests_seq.svh"
 
 // ============================================================================
 // Test selection
@@ -927,6 +928,12 @@ task automatic run_test(input string name);
     "lock_cfg": test_lock_cfg();
     "six_ts_reset": test_six_ts_reset();
     "ts_reset_burst": test_ts_reset_burst();
+    "close_burst": test_close_burst();
+    "ts_reset_cancel": test_ts_reset_cancel();
+    "lateness_full": test_full_lateness(1'b1);
+    "skip_no_target": test_full_lateness(1'b0);
+    "token_wait": test_token_wait();
+    "start_after_reset": test_start_after_reset();
     default: begin
       check(1'b0, {"unknown test ", name});
     end
