@@ -233,9 +233,9 @@ The bit tells only neighbouring epochs apart. A frame whose hits were
 recorded two epochs before the present one carries the expected bit, and
 its hits are unwrapped against the reference time of the present epoch as
 if they were recorded in it (section 7.1). The bucket such a hit lands in,
-or its late or early drop, then depends on R when the hit is checked. To
-avoid this, TS_RESET commands must be spaced by more than the largest
-lateness of the hits still in flight.
+or its late or early drop, then depends on R when the hit is checked, which
+section 7.3 bounds. To avoid this, TS_RESET commands must be spaced by more
+than the largest lateness of the hits still in flight.
 
 4 Hit Acceptance and Drops
 ==========================
@@ -282,6 +282,13 @@ Bits   Hit                     Marker
 Hits are written as they are parsed and become visible to the sort domain
 only when their frame ends good. A frame of n hits occupies n entries. The
 FIFO has room for one frame in progress and 48 committed entries.
+
+While a barrier waits (section 6.4), nothing behind the marker leaves the
+FIFO, so a frame can end as fifo overflow once more than 48 entries, the
+marker included, are committed ahead of it. The backlog drains after the
+barrier completes, and a frame whose comma is sampled more than 512 link
+clocks after ``run_cmd_ready`` returns high is not dropped because of that
+barrier.
 
 6 Run Control
 =============
@@ -401,6 +408,15 @@ checked a second time immediately before the hit is written, after every
 earlier close. A hit therefore never enters a bucket that has already
 closed. A hit that meets the close of its own bucket is either stored in
 that bucket or counted as late, and which of the two is free.
+
+A hit is checked after the last byte of its frame is sampled. With the
+nominal clocks and at up to nominal load (section 8.2) it is checked at
+most 150 link clocks after that byte. A frame whose comma is sampled after
+a command is accepted, and no later than 512 link clocks after
+``run_cmd_ready`` returns high from it, can also wait behind the barrier
+and the backlog that the barrier leaves in the FIFOs. Its hits are then
+checked at most 512 link clocks after ``run_cmd_ready`` returns high, if
+that is later.
 
 7.4 Lateness
 ------------
@@ -760,10 +776,10 @@ edge -1 or later            Lost, because the frame is never committed
 =========================== ===============================================
 
 The first row holds at up to nominal load and with the nominal clocks when
-``m_axis_tready`` has been high since the run started, and when no command
-was pending and STATUS bit 2 was clear during the 256 link clocks before
-the pin falls. A hit can otherwise wait longer between its receiver and its
-router, and it is lost if it is still there. The sort domain empties that
+``m_axis_tready`` has been high since the run started, and when
+``run_cmd_ready`` was high during the 256 link clocks before the pin falls.
+A hit can otherwise wait longer between its receiver and its router, and
+it is lost if it is still there. The sort domain empties that
 path at the third or fourth rising edge of ``sort_clk`` after the pin falls,
 up to and including a hit that waits at a router input without having been
 taken. Every hit that a router has taken into its bank's ordered stream by

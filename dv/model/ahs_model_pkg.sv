@@ -7,8 +7,10 @@ package ahs_model_pkg;
   // ==========================================================================
   // Allowances
   // ==========================================================================
-  // Link ticks from a frame's last byte to the window check of its hits. The
-  // classification of a hit may use any pointer value seen in that span.
+  // Latest window check of a hit in link ticks, the specification's: after
+  // the last byte of its frame, or, behind a waiting barrier, after
+  // run_cmd_ready returns. The classification of a hit may use any pointer
+  // value seen up to then.
   localparam int DT_TICKS     = 150;
   // Link ticks from the start of a sort clock stop to the sort domain seeing
   // the jump of F it causes
@@ -19,15 +21,15 @@ package ahs_model_pkg;
 
   // Outcome bounds near a reset, in link clock edges from the pin change
   localparam int LINK_RESET_KEPT      = 64;    // last byte at -64 or earlier is never lost
-  localparam int LINK_RESET_QUIET     = 256;   // clocks without a pending command before it
+  localparam int LINK_RESET_QUIET     = 256;   // clocks with run_cmd_ready high before it
   localparam int SORT_RESET_KEPT      = 2;     // last byte at +2 or earlier: kept or lost with the ring
   localparam int SORT_RESET_EITHER    = 3;     // last byte at +3: also fifo overflow
   localparam int RESYNC_OVERFLOW      = 8;     // comma at +8 or earlier after the rise: fifo overflow
   localparam int RESYNC_NORMAL        = 15;    // comma at +15 or later: normal
 
-  // Crossing FIFO behind a waiting barrier, in entries and link edges. After
-  // the release every link's backlog passes the routers, which can take
-  // longer than the link needs to send one more full FIFO.
+  // Crossing FIFO behind a waiting barrier, in entries and link edges, the
+  // specification's. Frames up to RELEASE_DRAIN after run_cmd_ready returns
+  // can still meet the backlog of the barrier.
   localparam int FIFO_COMMITTED       = 48;
   localparam int RELEASE_DRAIN        = 512;
 
@@ -190,8 +192,8 @@ package ahs_model_pkg;
   endfunction
 
   // The path from the receivers to the routers is bounded only when the
-  // output took every beat since the run started and no command was pending
-  // shortly before the reset.
+  // output took every beat since the run started and run_cmd_ready stayed
+  // high shortly before the reset.
   function automatic bit link_reset_calm(input int i, output longint run_edge);
     longint fall;
     fall     = edge_of(link_reset_on[i]);
@@ -204,9 +206,9 @@ package ahs_model_pkg;
       if (axis_low_at[a] > link_reset_on[i]) break;
       if (axis_low_at[a] >= link_edge_time(run_edge)) return 1'b0;
     end
-    foreach (cmd_busy_from[b]) begin
-      if (cmd_busy_from[b] > fall) break;
-      if (b >= cmd_busy_to.size() || cmd_busy_to[b] > fall - LINK_RESET_QUIET) return 1'b0;
+    foreach (ready_low_from[b]) begin
+      if (ready_low_from[b] > fall) break;
+      if (b >= ready_low_to.size() || ready_low_to[b] > fall - LINK_RESET_QUIET) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -247,6 +249,35 @@ package ahs_model_pkg;
     return SR_NONE;
   endfunction
 
+  // Link edge at which run_cmd_ready returned after the command accepted at
+  // edge k, a far edge if it never did, or -1 for a command that set no
+  // barrier
+  function automatic longint barrier_end(input longint k);
+    int bi;
+    bi = -1;
+    foreach (cmd_busy_from[i]) begin
+      if (cmd_busy_from[i] >= k && cmd_busy_from[i] <= k + 3) bi = i;
+    end
+    if (bi < 0) return -1;
+    return (bi < cmd_busy_to.size()) ? cmd_busy_to[bi] : 64'h3FFF_FFFF_FFFF_FFFF;
+  endfunction
+
+  // Latest link edge of the window check of a frame's hits. A frame whose
+  // comma follows a command can wait behind its barrier and the backlog
+  // that the barrier left.
+  function automatic longint check_edge(input frame_rec_t fr);
+    longint last;
+    longint done;
+    last = fr.last_edge + DT_TICKS;
+    foreach (cmd_log[i]) begin
+      if (cmd_log[i].at_edge + 1 > fr.comma_edge) break;
+      done = barrier_end(cmd_log[i].at_edge);
+      if (done < 0 || done >= 64'h3FFF_FFFF_FFFF_FFFF - RELEASE_DRAIN) continue;
+      if (fr.comma_edge <= done + RELEASE_DRAIN && done + RELEASE_DRAIN > last) last = done + RELEASE_DRAIN;
+    end
+    return last;
+  endfunction
+
   // While a barrier waits, the chain of every link stays stopped at its
   // marker and the FIFO fills with the frames after it. A frame always fits
   // while at most 48 entries, the marker included, are committed ahead of
@@ -254,7 +285,6 @@ package ahs_model_pkg;
   // that may be committed behind the marker of command stop_cmd.
   function automatic int stall_fate(input frame_rec_t fr, inout int stop_cmd, inout int fill);
     int     c;
-    int     bi;
     longint k;
     longint release_edge;
     bit     fits;
@@ -266,12 +296,8 @@ package ahs_model_pkg;
     end
     if (c < 0) return ST_NONE;
     k  = cmd_log[c].at_edge;
-    bi = -1;
-    foreach (cmd_busy_from[i]) begin
-      if (cmd_busy_from[i] >= k && cmd_busy_from[i] <= k + 3) bi = i;
-    end
-    if (bi < 0) return ST_NONE;
-    release_edge = (bi < cmd_busy_to.size()) ? cmd_busy_to[bi] : 64'h3FFF_FFFF_FFFF_FFFF;
+    release_edge = barrier_end(k);
+    if (release_edge < 0) return ST_NONE;
     if (fr.comma_edge > release_edge + RELEASE_DRAIN) return ST_NONE;
     if (stop_cmd != c) begin
       stop_cmd = c;
@@ -463,6 +489,7 @@ package ahs_model_pkg;
     hit_rec_t      h;
     bit [16:0]     m;
     longint        r_last;
+    longint        r_check;
     longint        r_edge;
     longint        t_lo;
     longint        t_hi;
@@ -482,16 +509,17 @@ package ahs_model_pkg;
     if (!epoch_known[pe]) return (1 << OC_LATE);
 
     r_last = fr.last_edge - epoch_start[pe];
+    r_check = check_edge(fr) - epoch_start[pe];
     t_lo   = unwrap(h.ts, r_last);
-    t_hi   = unwrap(h.ts, r_last + DT_TICKS);
+    t_hi   = unwrap(h.ts, r_check);
     b      = bucket_of(t_lo);
     b_alt  = b;
-    if (t_lo == t_hi) return window(pe, t_lo, r_last, r_last, r_last + DT_TICKS, 1'b0);
+    if (t_lo == t_hi) return window(pe, t_lo, r_last, r_last, r_check, 1'b0);
 
     // Unwrap edge: from R = t_hi - 16 on, the hit extends to t_hi
     r_edge = t_hi - 16;
     s_lo   = window(pe, t_lo, r_last, r_last, r_edge - 1, 1'b1);
-    s_hi   = window(pe, t_hi, r_last, r_edge, r_last + DT_TICKS, 1'b1);
+    s_hi   = window(pe, t_hi, r_last, r_edge, r_check, 1'b1);
     if (!s_lo[OC_STORED]) b = bucket_of(t_hi);
     if (s_hi[OC_STORED]) b_alt = bucket_of(t_hi);
     else b_alt = b;
@@ -757,6 +785,7 @@ package ahs_model_pkg;
     bit     window_cert;
     bit     q_cert;
     bit     q_poss;
+    bit     reset_lost;
     longint bk;
 
     ovf_lo = 0;
@@ -774,12 +803,14 @@ package ahs_model_pkg;
       end
       pass_cert = 0;
       pass_poss = 0;
+      reset_lost = 1'b0;
       j = i;
       while (j < keys.size() && (keys[j] >> 28) == gk) begin
         kv = keys[j];
         idx = int'(kv[27:0]);
         hi  = frame_hits[idx];
         l  = hit_log[hi].link;
+        if (hit_sort_reset[hi] >= 0) reset_lost = 1'b1;
         window_cert = (hit_set[hi] == (1 << OC_STORED)) && (hit_bucket_alt[hi] == hit_bucket[hi]);
         q_cert = window_cert && (cnt_cert[l] >= cfg_quota);
         q_poss = (cnt_poss[l] >= cfg_quota);
@@ -799,9 +830,11 @@ package ahs_model_pkg;
         hi  = frame_hits[idx];
           if (hit_set[hi][OC_STORED]) hit_set[hi] |= (1 << OC_OVERFLOW);
         end
-        ovf_lo += (pass_cert > cfg_slots) ? pass_cert - cfg_slots : 0;
+        // A sort-domain reset loses the bucket and every drop that no
+        // trailer sent before it carried
+        if (!reset_lost) ovf_lo += (pass_cert > cfg_slots) ? pass_cert - cfg_slots : 0;
         ovf_hi += pass_poss - cfg_slots;
-        grp_bank_lo[{bk[39:0], 4'(gk)}] = (pass_cert > cfg_slots) ? cfg_slots : pass_cert;
+        grp_bank_lo[{bk[39:0], 4'(gk)}] = reset_lost ? 0 : (pass_cert > cfg_slots) ? cfg_slots : pass_cert;
         grp_bank_hi[{bk[39:0], 4'(gk)}] = cfg_slots;
         grp_lost_may[bk] = 1;
         if (pass_cert > cfg_slots) grp_lost_must[bk] = 1;
