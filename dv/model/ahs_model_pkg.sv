@@ -830,20 +830,21 @@ package ahs_model_pkg;
         hi  = frame_hits[idx];
           if (hit_set[hi][OC_STORED]) hit_set[hi] |= (1 << OC_OVERFLOW);
         end
-        // A sort-domain reset loses the bucket and every drop that no
-        // trailer sent before it carried
+        // A sort-domain reset loses the bucket, its lost flag and every drop
+        // that no trailer sent before it carried, and the bucket number can
+        // come out again afterwards
         if (!reset_lost) ovf_lo += (pass_cert > cfg_slots) ? pass_cert - cfg_slots : 0;
         ovf_hi += pass_poss - cfg_slots;
         grp_bank_lo[{bk[39:0], 4'(gk)}] = reset_lost ? 0 : (pass_cert > cfg_slots) ? cfg_slots : pass_cert;
         grp_bank_hi[{bk[39:0], 4'(gk)}] = cfg_slots;
         grp_lost_may[bk] = 1;
-        if (pass_cert > cfg_slots) grp_lost_must[bk] = 1;
+        if (pass_cert > cfg_slots && !reset_lost) grp_lost_must[bk] = 1;
       end
       for (int k = i; k < j; k++) begin
         kv = keys[k];
         idx = int'(kv[27:0]);
         hi  = frame_hits[idx];
-        if (hit_set[hi] == (1 << OC_QUOTA)) grp_lost_must[bk] = 1;
+        if (hit_set[hi] == (1 << OC_QUOTA) && !reset_lost) grp_lost_must[bk] = 1;
         if (hit_set[hi][OC_QUOTA]) grp_lost_may[bk] = 1;
       end
       i = j;

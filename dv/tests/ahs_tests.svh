@@ -934,6 +934,7 @@ task automatic run_test(input string name);
     "skip_no_target": test_full_lateness(1'b0);
     "token_wait": test_token_wait();
     "start_after_reset": test_start_after_reset();
+    "reset_sort_overflow": test_reset_sort_overflow();
     default: begin
       check(1'b0, {"unknown test ", name});
     end

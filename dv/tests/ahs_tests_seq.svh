@@ -1,5 +1,5 @@
 // ============================================================================
-// ahs_tests_seq.svh : close races at the router, sequencer waits, epochs
+// ahs_tests_seq.svh : close races, sequencer waits, epochs and reset drops
 // ============================================================================
 
 // ============================================================================
@@ -313,4 +313,52 @@ task automatic test_start_after_reset();
   run_model();
   check_stats(1'b0);
   $display("[%0t] RUN_START barriers taken right after the time base became steady: %0d", $time, seq_seen[3]);
+endtask
+
+// ============================================================================
+// Overflow drops lost with a sort-domain reset
+// ============================================================================
+// The links of bank 0 send 12 hits each into one bucket while the output is
+// stalled, so the bank drops 4 of them as overflow and no trailer can carry
+// the drops. A sort-domain reset then loses the bucket and the drops, and
+// the trailers after it must not report them.
+task automatic test_reset_sort_overflow();
+  longint r;
+  int     bank_links;
+  bring_up(750);
+  cfg_backpressure = 1'b1;
+  set_quota(SLOTS);
+  #(longint'(2) * 1000000);
+
+  axis_stall = 1'b1;
+  observe_read_seq();
+  repeat (20) @(posedge link_clk);
+  bank_links = 0;
+  r = r_now();
+  for (int l = 0; l < LINKS; l += BANKS) begin
+    for (int i = 0; i < 12; i++) inject(l, int'(r) - 4, 8'(8'h70 + l), 8'(i));
+    bank_links++;
+  end
+  for (int l = 0; l < LINKS; l += BANKS) bfm_flush[l] = 1'b1;
+  wait_links_idle();
+  repeat (100) @(posedge link_clk);
+  check(axis_beats == 0 || axis_last_beat_t < link_edge_time(link_edge_at($time) - 150),
+        "a beat was accepted while the output was stalled");
+
+  @(negedge sort_clk);
+  sort_reset_pulse(20000);
+  axis_stall = 1'b0;
+  set_lateness(750);
+  wait_cmd_done();
+  traffic(10.0, 200);
+  #(longint'(6) * 1000000);
+  quiesce();
+  drain_run();
+  run_model();
+  check_stats(1'b0);
+  $display("[%0t] %0d hits sent into one bucket of bank 0, overflow drops in trailers %0d", $time,
+           12 * bank_links, trailer_sum[5]);
+  check(12 * bank_links > SLOTS, "the hits sent do not overflow the bucket");
+  check(trailer_sum[5] == 0, $sformatf("trailers report %0d overflow drops lost with the sort-domain reset",
+                                       trailer_sum[5]));
 endtask
