@@ -1,6 +1,7 @@
 // ============================================================================
 // ahs_tf_slice_src.sv : slice stream source with gaps and schedules
 // ============================================================================
+/*verilator coverage_off*/
 module ahs_tf_slice_src (
     input  logic         clk,
     input  logic         rst_n,

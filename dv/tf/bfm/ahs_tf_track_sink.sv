@@ -1,6 +1,7 @@
 // ============================================================================
 // ahs_tf_track_sink.sv : track stream sink with backpressure and checks
 // ============================================================================
+/*verilator coverage_off*/
 module ahs_tf_track_sink (
     input  logic         clk,
     input  logic         rst_n,

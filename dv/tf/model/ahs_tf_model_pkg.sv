@@ -1,6 +1,7 @@
 // ============================================================================
 // ahs_tf_model_pkg.sv : track finder reference model
 // ============================================================================
+/*verilator coverage_off*/
 package ahs_tf_model_pkg;
 
   // ==========================================================================
@@ -161,35 +162,6 @@ package ahs_tf_model_pkg;
   // ==========================================================================
   // Hit position (integer path)
   // ==========================================================================
-  function automatic tf_hit_t hit_place(input bit [31:0] geom[16][8], input int links,
-                                        input bit [31:0] word);
-    tf_hit_t h;
-    int      link;
-    longint  col;
-    longint  row;
-    longint  x0, y0, z0, ux, uy, vz, phi0, dphi;
-    h.word  = word;
-    link    = int'(word[31:28]);
-    col     = longint'(word[27:20]);
-    row     = longint'(word[19:12]);
-    h.tick  = int'(word[6:5]);
-    h.prev  = 1'b0;
-    h.layer = (link < links) ? int'(geom[link][0][1:0]) : 0;
-    if (h.layer == 0) return h;
-    x0   = longint'($signed(geom[link][1][15:0]));
-    y0   = longint'($signed(geom[link][2][15:0]));
-    z0   = longint'($signed(geom[link][3][15:0]));
-    ux   = longint'($signed(geom[link][4][15:0]));
-    uy   = longint'($signed(geom[link][5][15:0]));
-    vz   = longint'($signed(geom[link][6][15:0]));
-    phi0 = longint'(geom[link][7][15:0]);
-    dphi = longint'($signed(geom[link][7][31:16]));
-    h.x   = int'(wrap_s16(x0 + asr(col * ux, 8)));
-    h.y   = int'(wrap_s16(y0 + asr(col * uy, 8)));
-    h.z   = int'(wrap_s16(z0 + asr(row * vz, 8)));
-    h.phi = int'((phi0 + asr(col * dphi, 8)) & 64'hFFFF);
-    return h;
-  endfunction
 
   // ==========================================================================
   // Fit (integer path)
@@ -217,196 +189,234 @@ package ahs_tf_model_pkg;
   endfunction
 
   // Reciprocal square root of a 34-bit square: y, e and len
-  function automatic void rsqrt(input longint n, output longint y, output int e, output longint len);
-    int     s;
-    longint m;
-    longint m18;
-    longint y0;
-    longint q;
-    longint r;
-    if (!tables_built) build_tables();
-    if (n == 0) n = 1;
-    s   = leading_zeros(n, 34) & ~1;
-    e   = s / 2;
-    m   = n << s;
-    m18 = m >> 16;
-    y0  = rsqrt_table[m >> 26];
-    q   = (y0 * y0) >> 14;
-    r   = 3 * (64'sd1 << 34) - m18 * q;
-    y   = asr(y0 * asr(r, 18), 16);
-    len = asr(m18 * y, 13 + e);
-  endfunction
 
-  function automatic tf_fit_t fit(input tf_hit_t a, input tf_hit_t b, input tf_hit_t c);
-    tf_fit_t f;
-    longint  ux, uy, vx, vy, wx, wy, dzba, dzca;
-    longint  yu, yv, yw, lenu, lenv, lenw;
-    int      eu, ev, ew;
-    longint  hux, huy, hvx, hvy, sn, sum, d, g0, r, g, frac, prod;
-    int      p;
-    if (!tables_built) build_tables();
-
-    // vectors
-    ux   = longint'(b.x) - longint'(a.x);
-    uy   = longint'(b.y) - longint'(a.y);
-    vx   = longint'(c.x) - longint'(b.x);
-    vy   = longint'(c.y) - longint'(b.y);
-    wx   = longint'(c.x) - longint'(a.x);
-    wy   = longint'(c.y) - longint'(a.y);
-    dzba = longint'(b.z) - longint'(a.z);
-    dzca = longint'(c.z) - longint'(a.z);
-    rsqrt(ux * ux + uy * uy, yu, eu, lenu);
-    rsqrt(vx * vx + vy * vy, yv, ev, lenv);
-    rsqrt(wx * wx + wy * wy, yw, ew, lenw);
-
-    // curvature
-    hux     = asr(ux * yu, 17 - eu);
-    huy     = asr(uy * yu, 17 - eu);
-    hvx     = asr(vx * yv, 17 - ev);
-    hvy     = asr(vy * yv, 17 - ev);
-    sn      = asr(hux * hvy - huy * hvx, 16);
-    f.kappa = sat_s32(asr(sn * yw, 16 - ew));
-
-    // dip and residual
-    sum = lenu + lenv;
-    if (sum == 0) sum = 1;
-    p    = leading_zeros(sum, 23);
-    d    = sum << p;
-    g0   = recip_table[(d >> 14) & 255];
-    r    = (64'sd1 << 34) - (d >> 5) * g0;
-    g    = asr(g0 * asr(r, 16), 16);
-    prod = dzca * g;
-    if (p <= 19) f.tanl = sat_s32(asr(prod, 19 - p));
-    else f.tanl = sat_s32(prod <<< (p - 19));
-    frac = (((lenu << p) >> 5) * g) >> 18;
-    f.dz = longint'($signed(32'((dzba <<< 8) - asr(dzca * frac, 8))));
-    return f;
-  endfunction
 
   // ==========================================================================
   // Windows
   // ==========================================================================
-  function automatic bit in_window(input tf_hit_t h, input tf_hit_t m, input int wp, input int wz,
-                                   input int wt);
-    longint dphi;
-    longint dz;
-    longint dt;
-    dphi = wrap_s16(longint'(h.phi) - longint'(m.phi));
-    dz   = longint'(h.z) - longint'(m.z);
-    dt   = longint'(h.prev ? h.tick : h.tick + 4) - longint'(m.prev ? m.tick : m.tick + 4);
-    return abs64(dphi) <= wp && abs64(dz) <= wz && abs64(dt) <= wt;
-  endfunction
 
   // ==========================================================================
   // Step prediction
   // ==========================================================================
-  function automatic bit [255:0] track_beat(input tf_hit_t a, input tf_hit_t b, input tf_hit_t c,
-                                            input tf_fit_t f);
-    bit [255:0] beat;
-    beat           = '0;
-    beat[31:5]     = a.word[31:5];
-    beat[63:37]    = b.word[31:5];
-    beat[95:69]    = c.word[31:5];
-    beat[96]       = a.prev;
-    beat[97]       = b.prev;
-    beat[98]       = c.prev;
-    beat[159:128]  = f.kappa[31:0];
-    beat[191:160]  = f.tanl[31:0];
-    beat[223:192]  = f.dz[31:0];
-    return beat;
-  endfunction
 
-  function automatic tf_packet predict(input tf_step s, input tf_settings_t st, input int h);
-    tf_packet   pk;
-    tf_hit_t    seeds[$];
-    tf_hit_t    inner[$];
-    tf_hit_t    outer[$];
-    int         im[$];
-    int         om[$];
-    int         issued;
-    tf_fit_t    f;
-    bit [255:0] w;
 
-    pk = new();
-    pk.seeds = 0;
-    pk.cands = 0;
-    pk.cap   = 0;
-    pk.rej   = '{0, 0, 0};
-    pk.ntracks = 0;
+  // Kept in a class so that the simulator does not inline them at every call
+  class tf_calc;
+    static function tf_hit_t hit_place(input bit [31:0] geom[16][8], input int links,
+                                          input bit [31:0] word);
+      tf_hit_t h;
+      int      link;
+      longint  col;
+      longint  row;
+      longint  x0, y0, z0, ux, uy, vz, phi0, dphi;
+      h.word  = word;
+      link    = int'(word[31:28]);
+      col     = longint'(word[27:20]);
+      row     = longint'(word[19:12]);
+      h.tick  = int'(word[6:5]);
+      h.prev  = 1'b0;
+      h.layer = (link < links) ? int'(geom[link][0][1:0]) : 0;
+      if (h.layer == 0) return h;
+      x0   = longint'($signed(geom[link][1][15:0]));
+      y0   = longint'($signed(geom[link][2][15:0]));
+      z0   = longint'($signed(geom[link][3][15:0]));
+      ux   = longint'($signed(geom[link][4][15:0]));
+      uy   = longint'($signed(geom[link][5][15:0]));
+      vz   = longint'($signed(geom[link][6][15:0]));
+      phi0 = longint'(geom[link][7][15:0]);
+      dphi = longint'($signed(geom[link][7][31:16]));
+      h.x   = int'(wrap_s16(x0 + asr(col * ux, 8)));
+      h.y   = int'(wrap_s16(y0 + asr(col * uy, 8)));
+      h.z   = int'(wrap_s16(z0 + asr(row * vz, 8)));
+      h.phi = int'((phi0 + asr(col * dphi, 8)) & 64'hFFFF);
+      return h;
+    endfunction
 
-    // hits of the step, numbered B - 1 first
-    if (s.adjacent) begin
-      for (int k = 0; k < s.prev_slot[1].size(); k++) seeds.push_back(s.prev_slot[1][k]);
-      for (int k = 0; k < s.prev_slot[0].size(); k++) inner.push_back(s.prev_slot[0][k]);
-      for (int k = 0; k < s.prev_slot[2].size(); k++) outer.push_back(s.prev_slot[2][k]);
-    end
-    for (int k = 0; k < s.slot[1].size(); k++) seeds.push_back(s.slot[1][k]);
-    for (int k = 0; k < s.slot[0].size(); k++) inner.push_back(s.slot[0][k]);
-    for (int k = 0; k < s.slot[2].size(); k++) outer.push_back(s.slot[2][k]);
+    static function void rsqrt(input longint n, output longint y, output int e, output longint len);
+      int     s;
+      longint m;
+      longint m18;
+      longint y0;
+      longint q;
+      longint r;
+      if (!tables_built) build_tables();
+      if (n == 0) n = 1;
+      s   = leading_zeros(n, 34) & ~1;
+      e   = s / 2;
+      m   = n << s;
+      m18 = m >> 16;
+      y0  = rsqrt_table[m >> 26];
+      q   = (y0 * y0) >> 14;
+      r   = 3 * (64'sd1 << 34) - m18 * q;
+      y   = asr(y0 * asr(r, 18), 16);
+      len = asr(m18 * y, 13 + e);
+    endfunction
 
-    // seeds, pairs and fit
-    foreach (seeds[si]) begin
-      pk.seeds++;
-      im.delete();
-      om.delete();
-      foreach (inner[i]) if (in_window(inner[i], seeds[si], st.wp_in, st.wz_in, st.wt)) im.push_back(i);
-      foreach (outer[o]) if (in_window(outer[o], seeds[si], st.wp_out, st.wz_out, st.wt)) om.push_back(o);
-      issued = 0;
-      foreach (im[a]) begin
-        foreach (om[c]) begin
-          if (seeds[si].prev && inner[im[a]].prev && outer[om[c]].prev) continue;
-          if (issued >= st.cand_max) begin
-            pk.cap++;
-            continue;
-          end
-          issued++;
-          pk.cands++;
-          f = fit(inner[im[a]], seeds[si], outer[om[c]]);
-          if (abs64(f.kappa) > st.kappa_max) pk.rej[0]++;
-          else if (abs64(f.dz) > st.dz_max) pk.rej[1]++;
-          else if ((st.charge == 1 && f.kappa < 0) || (st.charge == 2 && f.kappa > 0)) pk.rej[2]++;
-          else begin
-            pk.ntracks++;
-            pk.tracks.push_back(track_beat(inner[im[a]], seeds[si], outer[om[c]], f));
+    static function tf_fit_t fit(input tf_hit_t a, input tf_hit_t b, input tf_hit_t c);
+      tf_fit_t f;
+      longint  ux, uy, vx, vy, wx, wy, dzba, dzca;
+      longint  yu, yv, yw, lenu, lenv, lenw;
+      int      eu, ev, ew;
+      longint  hux, huy, hvx, hvy, sn, sum, d, g0, r, g, frac, prod;
+      int      p;
+      if (!tables_built) build_tables();
+
+      // vectors
+      ux   = longint'(b.x) - longint'(a.x);
+      uy   = longint'(b.y) - longint'(a.y);
+      vx   = longint'(c.x) - longint'(b.x);
+      vy   = longint'(c.y) - longint'(b.y);
+      wx   = longint'(c.x) - longint'(a.x);
+      wy   = longint'(c.y) - longint'(a.y);
+      dzba = longint'(b.z) - longint'(a.z);
+      dzca = longint'(c.z) - longint'(a.z);
+      tf_calc::rsqrt(ux * ux + uy * uy, yu, eu, lenu);
+      tf_calc::rsqrt(vx * vx + vy * vy, yv, ev, lenv);
+      tf_calc::rsqrt(wx * wx + wy * wy, yw, ew, lenw);
+
+      // curvature
+      hux     = asr(ux * yu, 17 - eu);
+      huy     = asr(uy * yu, 17 - eu);
+      hvx     = asr(vx * yv, 17 - ev);
+      hvy     = asr(vy * yv, 17 - ev);
+      sn      = asr(hux * hvy - huy * hvx, 16);
+      f.kappa = sat_s32(asr(sn * yw, 16 - ew));
+
+      // dip and residual
+      sum = lenu + lenv;
+      if (sum == 0) sum = 1;
+      p    = leading_zeros(sum, 23);
+      d    = sum << p;
+      g0   = recip_table[(d >> 14) & 255];
+      r    = (64'sd1 << 34) - (d >> 5) * g0;
+      g    = asr(g0 * asr(r, 16), 16);
+      prod = dzca * g;
+      if (p <= 19) f.tanl = sat_s32(asr(prod, 19 - p));
+      else f.tanl = sat_s32(prod <<< (p - 19));
+      frac = (((lenu << p) >> 5) * g) >> 18;
+      f.dz = longint'($signed(32'((dzba <<< 8) - asr(dzca * frac, 8))));
+      return f;
+    endfunction
+
+    static function bit in_window(input tf_hit_t h, input tf_hit_t m, input int wp, input int wz,
+                                     input int wt);
+      longint dphi;
+      longint dz;
+      longint dt;
+      dphi = wrap_s16(longint'(h.phi) - longint'(m.phi));
+      dz   = longint'(h.z) - longint'(m.z);
+      dt   = longint'(h.prev ? h.tick : h.tick + 4) - longint'(m.prev ? m.tick : m.tick + 4);
+      return abs64(dphi) <= wp && abs64(dz) <= wz && abs64(dt) <= wt;
+    endfunction
+
+    static function bit [255:0] track_beat(input tf_hit_t a, input tf_hit_t b, input tf_hit_t c,
+                                              input tf_fit_t f);
+      bit [255:0] beat;
+      beat           = '0;
+      beat[31:5]     = a.word[31:5];
+      beat[63:37]    = b.word[31:5];
+      beat[95:69]    = c.word[31:5];
+      beat[96]       = a.prev;
+      beat[97]       = b.prev;
+      beat[98]       = c.prev;
+      beat[159:128]  = f.kappa[31:0];
+      beat[191:160]  = f.tanl[31:0];
+      beat[223:192]  = f.dz[31:0];
+      return beat;
+    endfunction
+
+    static function tf_packet predict(input tf_step s, input tf_settings_t st, input int h);
+      tf_packet   pk;
+      tf_hit_t    seeds[$];
+      tf_hit_t    inner[$];
+      tf_hit_t    outer[$];
+      int         im[$];
+      int         om[$];
+      int         issued;
+      tf_fit_t    f;
+      bit [255:0] w;
+
+      pk = new();
+      pk.seeds = 0;
+      pk.cands = 0;
+      pk.cap   = 0;
+      pk.rej   = '{0, 0, 0};
+      pk.ntracks = 0;
+
+      // hits of the step, numbered B - 1 first
+      if (s.adjacent) begin
+        for (int k = 0; k < s.prev_slot[1].size(); k++) seeds.push_back(s.prev_slot[1][k]);
+        for (int k = 0; k < s.prev_slot[0].size(); k++) inner.push_back(s.prev_slot[0][k]);
+        for (int k = 0; k < s.prev_slot[2].size(); k++) outer.push_back(s.prev_slot[2][k]);
+      end
+      for (int k = 0; k < s.slot[1].size(); k++) seeds.push_back(s.slot[1][k]);
+      for (int k = 0; k < s.slot[0].size(); k++) inner.push_back(s.slot[0][k]);
+      for (int k = 0; k < s.slot[2].size(); k++) outer.push_back(s.slot[2][k]);
+
+      // seeds, pairs and fit
+      foreach (seeds[si]) begin
+        pk.seeds++;
+        im.delete();
+        om.delete();
+        foreach (inner[i]) if (tf_calc::in_window(inner[i], seeds[si], st.wp_in, st.wz_in, st.wt)) im.push_back(i);
+        foreach (outer[o]) if (tf_calc::in_window(outer[o], seeds[si], st.wp_out, st.wz_out, st.wt)) om.push_back(o);
+        issued = 0;
+        foreach (im[a]) begin
+          foreach (om[c]) begin
+            if (seeds[si].prev && inner[im[a]].prev && outer[om[c]].prev) continue;
+            if (issued >= st.cand_max) begin
+              pk.cap++;
+              continue;
+            end
+            issued++;
+            pk.cands++;
+            f = tf_calc::fit(inner[im[a]], seeds[si], outer[om[c]]);
+            if (abs64(f.kappa) > st.kappa_max) pk.rej[0]++;
+            else if (abs64(f.dz) > st.dz_max) pk.rej[1]++;
+            else if ((st.charge == 1 && f.kappa < 0) || (st.charge == 2 && f.kappa > 0)) pk.rej[2]++;
+            else begin
+              pk.ntracks++;
+              pk.tracks.push_back(tf_calc::track_beat(inner[im[a]], seeds[si], outer[om[c]], f));
+            end
           end
         end
       end
-    end
 
-    // header
-    w = '0;
-    w[31:24]   = 8'hB4;
-    w[23:16]   = s.epoch[7:0];
-    w[0]       = s.adjacent;
-    w[61:32]   = s.bucket;
-    w[95:64]   = s.skipped;
-    w[125:96]  = s.seq;
-    pk.header  = w;
+      // header
+      w = '0;
+      w[31:24]   = 8'hB4;
+      w[23:16]   = s.epoch[7:0];
+      w[0]       = s.adjacent;
+      w[61:32]   = s.bucket;
+      w[95:64]   = s.skipped;
+      w[125:96]  = s.seq;
+      pk.header  = w;
 
-    // trailer
-    w = '0;
-    w[31:24]   = 8'h4B;
-    w[23:16]   = s.epoch[7:0];
-    w[15:0]    = 16'(sat16(pk.ntracks));
-    w[32+:7]   = 7'(s.slot[0].size());
-    w[40+:7]   = 7'(s.slot[1].size());
-    w[48+:7]   = 7'(s.slot[2].size());
-    w[56]      = s.lost;
-    w[57]      = s.adjacent;
-    w[64+:16]  = 16'(sat16(s.drops[0]));
-    w[80+:16]  = 16'(sat16(s.drops[1]));
-    w[96+:16]  = 16'(sat16(s.drops[2]));
-    w[112+:16] = 16'(sat16(s.unused));
-    w[128+:16] = 16'(sat16(pk.seeds));
-    w[144+:16] = 16'(sat16(pk.cands));
-    w[160+:16] = 16'(sat16(pk.cap));
-    w[176+:16] = 16'(sat16(pk.rej[0]));
-    w[192+:16] = 16'(sat16(pk.rej[1]));
-    w[208+:16] = 16'(sat16(pk.rej[2]));
-    w[224+:30] = s.bucket;
-    pk.trailer = w;
-    return pk;
-  endfunction
+      // trailer
+      w = '0;
+      w[31:24]   = 8'h4B;
+      w[23:16]   = s.epoch[7:0];
+      w[15:0]    = 16'(sat16(pk.ntracks));
+      w[32+:7]   = 7'(s.slot[0].size());
+      w[40+:7]   = 7'(s.slot[1].size());
+      w[48+:7]   = 7'(s.slot[2].size());
+      w[56]      = s.lost;
+      w[57]      = s.adjacent;
+      w[64+:16]  = 16'(sat16(s.drops[0]));
+      w[80+:16]  = 16'(sat16(s.drops[1]));
+      w[96+:16]  = 16'(sat16(s.drops[2]));
+      w[112+:16] = 16'(sat16(s.unused));
+      w[128+:16] = 16'(sat16(pk.seeds));
+      w[144+:16] = 16'(sat16(pk.cands));
+      w[160+:16] = 16'(sat16(pk.cap));
+      w[176+:16] = 16'(sat16(pk.rej[0]));
+      w[192+:16] = 16'(sat16(pk.rej[1]));
+      w[208+:16] = 16'(sat16(pk.rej[2]));
+      w[224+:30] = s.bucket;
+      pk.trailer = w;
+      return pk;
+    endfunction
+  endclass
 
   // ==========================================================================
   // Receiver, slots and counters
@@ -593,7 +603,7 @@ package ahs_tf_model_pkg;
       s.unused    = 0;
       s.drops     = '{0, 0, 0};
       foreach (rx_words[i]) begin
-        hit = hit_place(geom, links, rx_words[i]);
+        hit = tf_calc::hit_place(geom, links, rx_words[i]);
         if (hit.layer == 0) s.unused++;
         else if (s.slot[hit.layer-1].size() >= h) s.drops[hit.layer-1]++;
         else s.slot[hit.layer-1].push_back(hit);
@@ -636,5 +646,6 @@ package ahs_tf_model_pkg;
       return (count[k] > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : count[k];
     endfunction
   endclass
+
 
 endpackage

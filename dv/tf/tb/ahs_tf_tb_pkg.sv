@@ -1,6 +1,7 @@
 // ============================================================================
 // ahs_tf_tb_pkg.sv : track finder stimulus, generator and shared state
 // ============================================================================
+/*verilator coverage_off*/
 package ahs_tf_tb_pkg;
   import ahs_tb_pkg::*;
   import ahs_tf_model_pkg::*;
@@ -172,97 +173,11 @@ package ahs_tf_tb_pkg;
   } tf_track_t;
 
   // Crossing of the helix with one sensor within the first half turn
-  function automatic bit cross_sensor(input tf_track_t t, input int s, output real arc,
-                                      output int col, output int row);
-    real radius, cx, cy, px0, py0, tx, ty, pitch, nx, ny, delta, fx, fy, half, a0, a, turn;
-    real px, py, colf, rowf, z, best;
-    bit  found;
-    radius = t.pt / 0.299792458;
-    cx     = t.charge * radius * $sin(t.phi0);
-    cy     = -t.charge * radius * $cos(t.phi0);
-    px0    = test_table[s][1] / 128.0;
-    py0    = test_table[s][2] / 128.0;
-    tx     = test_table[s][4] / 32768.0;
-    ty     = test_table[s][5] / 32768.0;
-    pitch  = $sqrt(tx * tx + ty * ty);
-    tx     = tx / pitch;
-    ty     = ty / pitch;
-    nx     = ty;
-    ny     = -tx;
-    delta  = (nx * px0 + ny * py0) - (nx * cx + ny * cy);
-    found  = 1'b0;
-    best   = 1.0e9;
-    if (delta > radius || delta < -radius) return 1'b0;
-    fx   = cx + delta * nx;
-    fy   = cy + delta * ny;
-    half = $sqrt(radius * radius - delta * delta);
-    a0   = $atan2(-cy, -cx);
-    for (int side = -1; side <= 1; side += 2) begin
-      px = fx + side * half * tx;
-      py = fy + side * half * ty;
-      a  = $atan2(py - cy, px - cx);
-      turn = (t.charge > 0) ? a0 - a : a - a0;
-      while (turn < 0.0) turn += 2.0 * PI;
-      while (turn >= 2.0 * PI) turn -= 2.0 * PI;
-      if (turn <= 0.0 || turn > PI) continue;
-      colf = ((px - px0) * tx + (py - py0) * ty) / pitch;
-      z    = t.zv + radius * turn * t.cot;
-      rowf = (z - test_table[s][3] / 128.0) / (test_table[s][6] / 32768.0);
-      if (colf < -0.5 || colf >= 255.5 || rowf < -0.5 || rowf >= 255.5) continue;
-      if (radius * turn < best) begin
-        best  = radius * turn;
-        col   = int'($floor(colf + 0.5));
-        row   = int'($floor(rowf + 0.5));
-        found = 1'b1;
-      end
-    end
-    arc = best;
-    return found;
-  endfunction
 
   // Crossings of every layer; accepted when all three are crossed
-  function automatic void track_hits(inout tf_track_t t);
-    real arc, best;
-    int  col, row;
-    t.accepted = 1'b1;
-    for (int layer = 1; layer <= 3; layer++) begin
-      best = 1.0e9;
-      t.link[layer-1] = -1;
-      for (int link = 0; link < geo_links && link < 12; link++) begin
-        if (test_table[sensor_of(link)][0] != layer) continue;
-        if (cross_sensor(t, sensor_of(link), arc, col, row) && arc < best) begin
-          best = arc;
-          t.link[layer-1] = link;
-          t.col[layer-1]  = col;
-          t.row[layer-1]  = row;
-        end
-      end
-      if (t.link[layer-1] < 0) t.accepted = 1'b0;
-    end
-  endfunction
 
-  function automatic tf_track_t new_track();
-    tf_track_t t;
-    t.pt     = rnd_uniform(15.0, 53.0);
-    t.charge = (rnd32() & 1) ? 1 : -1;
-    t.phi0   = rnd_uniform(-60.0, 60.0) * PI / 180.0;
-    t.cot    = rnd_uniform(-0.5, 0.5);
-    t.zv     = rnd_uniform(-10.0, 10.0);
-    for (int l = 0; l < 3; l++) t.dtick[l] = rnd_range(-1, 1);
-    track_hits(t);
-    return t;
-  endfunction
 
   // A track in the acceptance; tries counts the draws it took
-  function automatic tf_track_t accepted_track(output int tries);
-    tf_track_t t;
-    tries = 0;
-    do begin
-      t = new_track();
-      tries++;
-    end while (!t.accepted && tries < 100000);
-    return t;
-  endfunction
 
   function automatic bit [31:0] hit_word(input int link, input int col, input int row, input int tick,
                                          input bit dirty = 1'b0);
@@ -298,64 +213,159 @@ package ahs_tf_tb_pkg;
   endfunction
 
   // Appends the beats of a slice to q
-  function automatic void slice_beats(input tf_slice_t s, ref tf_beat_t q[$]);
-    bit [255:0] data;
-    bit [31:0]  keep;
-    int         n;
-    int         beats;
-    int         words;
-    tf_beat_t   b;
-    n     = s.words.size();
-    beats = (n + 7) / 8;
-
-    // header
-    data = s.dirty ? random_256() : '0;
-    data[31:0]   = {8'hA5, 8'(s.epoch), 16'(n)};
-    data[61:32]  = s.bucket;
-    data[95:64]  = s.skipped;
-    data[125:96] = s.seq;
-    if (s.malformation == MAL_MARKER_HDR) data[31:24] = 8'hA4;
-    keep = '1;
-    if (s.malformation == MAL_KEEP_HDR) keep[31:28] = 4'h0;
-    q.push_back(make_beat(data, keep, s.malformation == MAL_LAST_HDR, 2'd1));
-
-    // data
-    for (int k = 0; k < beats; k++) begin
-      if (s.malformation == MAL_COUNT_SHORT && k == beats - 1) break;
-      words = (k == beats - 1) ? n - 8 * k : 8;
-      data  = s.dirty ? random_256() : '0;
-      keep  = '0;
-      for (int i = 0; i < words; i++) begin
-        data[32*i+:32] = s.words[8*k+i];
-        keep[4*i+:4]   = 4'hF;
-      end
-      if (s.malformation == MAL_KEEP_DATA && k == beats - 1) keep = (words == 8) ? 32'h0FFF_FFFF : '1;
-      b = make_beat(data, keep, s.malformation == MAL_LAST_DATA && k == beats - 1, 2'd0);
-      if (s.malformation == MAL_TYPE3 && k == beats - 1) b.user = 2'd3;
-      q.push_back(b);
-    end
-    if (s.malformation == MAL_COUNT_LONG) q.push_back(make_beat(random_256(), '1, 1'b0, 2'd0));
-    if (s.malformation == MAL_NO_TRAILER) return;
-
-    // trailer
-    data = s.dirty ? random_256() : '0;
-    data[31:0]    = {8'h5A, 8'(s.epoch), 15'(s.dirty ? rnd32() : 0), s.lost};
-    data[253:224] = s.bucket;
-    if (s.malformation == MAL_MARKER_TRL) data[31:24] = 8'h5B;
-    if (s.malformation == MAL_MATCH_EPOCH) data[23:16] = 8'(s.epoch + 1);
-    if (s.malformation == MAL_MATCH_BKT) data[253:224] = s.bucket + 30'd2;
-    keep = '1;
-    if (s.malformation == MAL_KEEP_TRL) keep[0] = 1'b0;
-    q.push_back(make_beat(data, keep, s.malformation != MAL_LAST_TRL, 2'd2));
-  endfunction
 
   // Random beats that are not a header, the last one with tlast
-  function automatic void garbage_beats(input int count, ref tf_beat_t q[$]);
-    tf_beat_t b;
-    for (int k = 0; k < count; k++) begin
-      b = make_beat(random_256(), rnd32(), k == count - 1, 2'(rnd_range(0, 2) == 1 ? 3 : rnd_range(0, 1) * 2));
-      q.push_back(b);
-    end
-  endfunction
+
+  // Kept in a class so that the simulator does not inline them at every call
+  class tf_gen;
+    static function bit cross_sensor(input tf_track_t t, input int s, output real arc,
+                                        output int col, output int row);
+      real radius, cx, cy, px0, py0, tx, ty, pitch, nx, ny, delta, fx, fy, half, a0, a, turn;
+      real px, py, colf, rowf, z, best;
+      bit  found;
+      radius = t.pt / 0.299792458;
+      cx     = t.charge * radius * $sin(t.phi0);
+      cy     = -t.charge * radius * $cos(t.phi0);
+      px0    = test_table[s][1] / 128.0;
+      py0    = test_table[s][2] / 128.0;
+      tx     = test_table[s][4] / 32768.0;
+      ty     = test_table[s][5] / 32768.0;
+      pitch  = $sqrt(tx * tx + ty * ty);
+      tx     = tx / pitch;
+      ty     = ty / pitch;
+      nx     = ty;
+      ny     = -tx;
+      delta  = (nx * px0 + ny * py0) - (nx * cx + ny * cy);
+      found  = 1'b0;
+      best   = 1.0e9;
+      if (delta > radius || delta < -radius) return 1'b0;
+      fx   = cx + delta * nx;
+      fy   = cy + delta * ny;
+      half = $sqrt(radius * radius - delta * delta);
+      a0   = $atan2(-cy, -cx);
+      for (int side = -1; side <= 1; side += 2) begin
+        px = fx + side * half * tx;
+        py = fy + side * half * ty;
+        a  = $atan2(py - cy, px - cx);
+        turn = (t.charge > 0) ? a0 - a : a - a0;
+        while (turn < 0.0) turn += 2.0 * PI;
+        while (turn >= 2.0 * PI) turn -= 2.0 * PI;
+        if (turn <= 0.0 || turn > PI) continue;
+        colf = ((px - px0) * tx + (py - py0) * ty) / pitch;
+        z    = t.zv + radius * turn * t.cot;
+        rowf = (z - test_table[s][3] / 128.0) / (test_table[s][6] / 32768.0);
+        if (colf < -0.5 || colf >= 255.5 || rowf < -0.5 || rowf >= 255.5) continue;
+        if (radius * turn < best) begin
+          best  = radius * turn;
+          col   = int'($floor(colf + 0.5));
+          row   = int'($floor(rowf + 0.5));
+          found = 1'b1;
+        end
+      end
+      arc = best;
+      return found;
+    endfunction
+
+    static function void track_hits(inout tf_track_t t);
+      real arc, best;
+      int  col, row;
+      t.accepted = 1'b1;
+      for (int layer = 1; layer <= 3; layer++) begin
+        best = 1.0e9;
+        t.link[layer-1] = -1;
+        for (int link = 0; link < geo_links && link < 12; link++) begin
+          if (test_table[sensor_of(link)][0] != layer) continue;
+          if (tf_gen::cross_sensor(t, sensor_of(link), arc, col, row) && arc < best) begin
+            best = arc;
+            t.link[layer-1] = link;
+            t.col[layer-1]  = col;
+            t.row[layer-1]  = row;
+          end
+        end
+        if (t.link[layer-1] < 0) t.accepted = 1'b0;
+      end
+    endfunction
+
+    static function tf_track_t new_track();
+      tf_track_t t;
+      t.pt     = rnd_uniform(15.0, 53.0);
+      t.charge = (rnd32() & 1) ? 1 : -1;
+      t.phi0   = rnd_uniform(-60.0, 60.0) * PI / 180.0;
+      t.cot    = rnd_uniform(-0.5, 0.5);
+      t.zv     = rnd_uniform(-10.0, 10.0);
+      for (int l = 0; l < 3; l++) t.dtick[l] = rnd_range(-1, 1);
+      tf_gen::track_hits(t);
+      return t;
+    endfunction
+
+    static function tf_track_t accepted_track(output int tries);
+      tf_track_t t;
+      tries = 0;
+      do begin
+        t = tf_gen::new_track();
+        tries++;
+      end while (!t.accepted && tries < 100000);
+      return t;
+    endfunction
+
+    static function void slice_beats(input tf_slice_t s, ref tf_beat_t q[$]);
+      bit [255:0] data;
+      bit [31:0]  keep;
+      int         n;
+      int         beats;
+      int         words;
+      tf_beat_t   b;
+      n     = s.words.size();
+      beats = (n + 7) / 8;
+
+      // header
+      data = s.dirty ? random_256() : '0;
+      data[31:0]   = {8'hA5, 8'(s.epoch), 16'(n)};
+      data[61:32]  = s.bucket;
+      data[95:64]  = s.skipped;
+      data[125:96] = s.seq;
+      if (s.malformation == MAL_MARKER_HDR) data[31:24] = 8'hA4;
+      keep = '1;
+      if (s.malformation == MAL_KEEP_HDR) keep[31:28] = 4'h0;
+      q.push_back(make_beat(data, keep, s.malformation == MAL_LAST_HDR, 2'd1));
+
+      // data
+      for (int k = 0; k < beats; k++) begin
+        if (s.malformation == MAL_COUNT_SHORT && k == beats - 1) break;
+        words = (k == beats - 1) ? n - 8 * k : 8;
+        data  = s.dirty ? random_256() : '0;
+        keep  = '0;
+        for (int i = 0; i < words; i++) begin
+          data[32*i+:32] = s.words[8*k+i];
+          keep[4*i+:4]   = 4'hF;
+        end
+        if (s.malformation == MAL_KEEP_DATA && k == beats - 1) keep = (words == 8) ? 32'h0FFF_FFFF : '1;
+        b = make_beat(data, keep, s.malformation == MAL_LAST_DATA && k == beats - 1, 2'd0);
+        if (s.malformation == MAL_TYPE3 && k == beats - 1) b.user = 2'd3;
+        q.push_back(b);
+      end
+      if (s.malformation == MAL_COUNT_LONG) q.push_back(make_beat(random_256(), '1, 1'b0, 2'd0));
+      if (s.malformation == MAL_NO_TRAILER) return;
+
+      // trailer
+      data = s.dirty ? random_256() : '0;
+      data[31:0]    = {8'h5A, 8'(s.epoch), 15'(s.dirty ? rnd32() : 0), s.lost};
+      data[253:224] = s.bucket;
+      if (s.malformation == MAL_MARKER_TRL) data[31:24] = 8'h5B;
+      if (s.malformation == MAL_MATCH_EPOCH) data[23:16] = 8'(s.epoch + 1);
+      if (s.malformation == MAL_MATCH_BKT) data[253:224] = s.bucket + 30'd2;
+      keep = '1;
+      if (s.malformation == MAL_KEEP_TRL) keep[0] = 1'b0;
+      q.push_back(make_beat(data, keep, s.malformation != MAL_LAST_TRL, 2'd2));
+    endfunction
+
+    static function void garbage_beats(input int count, ref tf_beat_t q[$]);
+      tf_beat_t b;
+      for (int k = 0; k < count; k++) begin
+        b = make_beat(random_256(), rnd32(), k == count - 1, 2'(rnd_range(0, 2) == 1 ? 3 : rnd_range(0, 1) * 2));
+        q.push_back(b);
+      end
+    endfunction
+  endclass
 
 endpackage

@@ -1,6 +1,7 @@
 // ============================================================================
 // tb_tf_top.sv : top-level testbench of ahs_tf_top
 // ============================================================================
+/*verilator coverage_off*/
 `timescale 1ps / 1ps
 
 module tb_tf_top;
@@ -245,11 +246,11 @@ module tb_tf_top;
     for (int v = low + 1; v < versions.size(); v++) if (version_done[v] < got.hdr_cycle) high = v;
     chosen = -1;
     for (int v = low; v <= high && chosen < 0; v++) begin
-      exp = predict(s, versions[v], H);
+      exp = tf_calc::predict(s, versions[v], H);
       if (same_packet(exp, got)) chosen = v;
     end
     if (chosen < 0) begin
-      exp = predict(s, versions[low], H);
+      exp = tf_calc::predict(s, versions[low], H);
       report_difference(s, exp, got);
       check(1'b0, $sformatf("packet of step %0d (B %0d) equals the model", s.index, s.bucket));
       chosen = low;
@@ -264,7 +265,7 @@ module tb_tf_top;
     // accuracy, independently of the model
     foreach (got.tracks[i]) begin
       bit ok;
-      ok = check_track(s.geom, got.tracks[i], reason, applied);
+      ok = tf_accuracy::check_track(s.geom, got.tracks[i], reason, applied);
       if (applied) accuracy_applied++;
       check(ok, $sformatf("track accuracy in B %0d:%s", s.bucket, reason));
       found[track_key(s.bucket, word_of(got.tracks[i], 0), word_of(got.tracks[i], 1),
@@ -347,29 +348,70 @@ module tb_tf_top;
     return 1'b0;
   endfunction
 
-  // A write; expect_err 2 accepts either answer and follows the one seen
+  // Every access goes through one process, which keeps the shadows
+  typedef struct {
+    bit        write;
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [3:0]  strb;
+    int        id;
+  } apb_request_t;
+
+  apb_request_t apb_requests[$];
+  int           apb_issued;
+  int           apb_served;
+  bit [31:0]    apb_data;
+  bit           apb_error;
+
+  initial begin
+    apb_request_t r;
+    bit [11:0]    word_addr;
+    forever begin
+      wait (apb_requests.size() > 0);
+      r = apb_requests.pop_front();
+      word_addr = {r.addr[11:2], 2'b00};
+      if (r.write) u_apb.apb_write(r.addr, r.data, apb_error, r.strb);
+      else u_apb.apb_read(r.addr, apb_data, apb_error);
+      if (r.write && !apb_error && is_settings(word_addr)) begin
+        settings_apply(word_addr, r.data, r.strb);
+        versions.push_back(settings);
+        version_done.push_back(cycle - 1);
+      end
+      if (r.write && !apb_error && word_addr >= 12'h400 && word_addr < 12'h400 + 32 * LINKS)
+        model.geom_write((word_addr - 12'h400) / 32, (word_addr % 32) / 4, r.data, r.strb);
+      if (r.write && !apb_error && word_addr >= 12'h040 && word_addr < 12'h040 + 4 * COUNTERS && counters_quiet)
+        model.count[(word_addr - 12'h040) / 4] = 0;
+      apb_served = r.id;
+    end
+  end
+
+  task automatic reg_access(input bit write, input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb,
+                            output bit [31:0] rdata, output bit err);
+    apb_request_t r;
+    r.write = write;
+    r.addr  = addr;
+    r.data  = data;
+    r.strb  = strb;
+    r.id    = ++apb_issued;
+    apb_requests.push_back(r);
+    wait (apb_served == r.id);
+    rdata = apb_data;
+    err   = apb_error;
+  endtask
+
+  // A write; expect_err 2 accepts either answer
   task automatic reg_write(input bit [11:0] addr, input bit [31:0] data, input int expect_err = 0,
                            input bit [3:0] strb = 4'hF);
-    bit err;
-    bit [11:0] word_addr;
-    word_addr = {addr[11:2], 2'b00};
-    u_apb.apb_write(addr, data, err, strb);
+    bit        err;
+    bit [31:0] unused;
+    reg_access(1'b1, addr, data, strb, unused, err);
     if (expect_err != 2)
       check(err == expect_err[0], $sformatf("write 0x%03x: PSLVERR %0d, expected %0d", addr, err, expect_err));
-    if (!err && is_settings(word_addr)) begin
-      settings_apply(word_addr, data, strb);
-      versions.push_back(settings);
-      version_done.push_back(cycle - 1);
-    end
-    if (!err && word_addr >= 12'h400 && word_addr < 12'h400 + 32 * LINKS)
-      model.geom_write((word_addr - 12'h400) / 32, (word_addr % 32) / 4, data, strb);
-    if (!err && word_addr >= 12'h040 && word_addr < 12'h040 + 4 * COUNTERS && counters_quiet)
-      model.count[(word_addr - 12'h040) / 4] = 0;
   endtask
 
   task automatic reg_read(input bit [11:0] addr, output bit [31:0] data, input bit expect_err = 1'b0);
     bit err;
-    u_apb.apb_read(addr, data, err);
+    reg_access(1'b0, addr, 32'd0, 4'h0, data, err);
     check(err == expect_err, $sformatf("read 0x%03x: PSLVERR %0d, expected %0d", addr, err, expect_err));
   endtask
 

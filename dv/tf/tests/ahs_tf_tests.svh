@@ -1,6 +1,7 @@
 // ============================================================================
 // ahs_tf_tests.svh : track finder tests, stimulus and checks
 // ============================================================================
+/*verilator coverage_off*/
 
 // ============================================================================
 // Register map
@@ -96,7 +97,7 @@ endfunction
 
 task automatic send(input tf_slice_t s, input int gap_max = 0, input longint not_before = 0);
   tf_beat_t q[$];
-  slice_beats(s, q);
+  tf_gen::slice_beats(s, q);
   foreach (q[i]) q[i].gap = (gap_max > 0) ? rnd_range(0, gap_max) : 0;
   q[0].not_before = not_before;
   foreach (q[i]) src_q.push_back(q[i]);
@@ -164,7 +165,7 @@ task automatic stream(input stream_t st);
       int        bb[3];
       int        bmax;
       bit        in_run;
-      t      = st.good ? good_track() : accepted_track(tries);
+      t      = st.good ? good_track() : tf_gen::accepted_track(tries);
       t0     = 4 * b + rnd_range(0, 3);
       in_run = 1'b1;
       bmax   = -1;

@@ -1,6 +1,7 @@
 // ============================================================================
 // ahs_tf_tests_more.svh : track finder test cases
 // ============================================================================
+/*verilator coverage_off*/
 
 // ============================================================================
 // Helpers for directed hits
@@ -16,12 +17,12 @@ function automatic tf_track_t good_track(input real phi_lo = -60.0, input real p
   tries = 0;
   forever begin
     tries++;
-    t      = new_track();
+    t      = tf_gen::new_track();
     t.phi0 = rnd_uniform(phi_lo, phi_hi) * PI / 180.0;
-    track_hits(t);
+    tf_gen::track_hits(t);
     if (!t.accepted) continue;
-    for (int l = 0; l < 3; l++) h[l] = hit_place(model.geom, LINKS, hit_word(t.link[l], t.col[l], t.row[l], 0));
-    f = fit(h[0], h[1], h[2]);
+    for (int l = 0; l < 3; l++) h[l] = tf_calc::hit_place(model.geom, LINKS, hit_word(t.link[l], t.col[l], t.row[l], 0));
+    f = tf_calc::fit(h[0], h[1], h[2]);
     if (abs64(f.kappa) <= st.kappa_max && abs64(f.dz) <= st.dz_max) break;
     if (tries > 100000) break;
   end
@@ -272,9 +273,9 @@ task automatic test_format();
 
   // garbage between slices, and a missing trailer twice in a row
   stream(st);
-  garbage_beats(3, src_q);
+  tf_gen::garbage_beats(3, src_q);
   stream(st);
-  garbage_beats(1, src_q);
+  tf_gen::garbage_beats(1, src_q);
   send_malformed(MAL_NO_TRAILER);
   send_malformed(MAL_NO_TRAILER);
   follow.push_back(slices_built);
@@ -391,7 +392,7 @@ task automatic test_enable();
   // half a slice in, then disable: the block cannot be idle
   for (int k = 0; k < 20; k++) words.push_back(noise_word(LINKS));
   s = next_slice(words);
-  slice_beats(s, q);
+  tf_gen::slice_beats(s, q);
   src_q.push_back(q.pop_front());
   src_q.push_back(q.pop_front());
   wait_source();
@@ -574,7 +575,7 @@ task automatic first_cycle_access(input int delay);
   beats0 = in_beats;
   repeat (delay) @(negedge clk);
   if (delay % 2 == 0) begin
-    u_apb.apb_read(R_ID, value, err);
+    reg_access(1'b0, R_ID, 32'd0, 4'h0, value, err);
     check(!err && value == 32'h4148_5446, $sformatf("ID read %0d clocks after reset: 0x%08x err %0d", delay,
                                                     value, err));
   end else begin
@@ -765,7 +766,7 @@ task automatic test_random();
     sink_ready_prob = rnd_uniform(0.2, 1.0);
     case (rnd_range(0, 5))
       0: send_malformed(rnd_range(1, MAL_KINDS - 1));
-      1: garbage_beats(rnd_range(1, 3), src_q);
+      1: tf_gen::garbage_beats(rnd_range(1, 3), src_q);
       2: pending_skip = skip_buckets(rnd_range(1, 3));
       3: random_setting();
       default: ;
@@ -792,7 +793,7 @@ task automatic test_model();
   for (int l = 0; l < LINKS; l++) for (int w = 0; w < 8; w++) model.geom_write(l, w, test_geom_word(l, w), 4'hF);
   n = 0;
   for (int k = 0; k < 20000; k++) begin
-    t = new_track();
+    t = tf_gen::new_track();
     if (!t.accepted && k % 4 != 0) continue;
     for (int l = 0; l < 3; l++) begin
       if (!t.accepted) begin
@@ -800,11 +801,11 @@ task automatic test_model();
         t.col[l]  = rnd_range(0, 255);
         t.row[l]  = rnd_range(0, 255);
       end
-      h[l] = hit_place(model.geom, LINKS, track_word(t, l, 0));
+      h[l] = tf_calc::hit_place(model.geom, LINKS, track_word(t, l, 0));
     end
-    f    = fit(h[0], h[1], h[2]);
-    beat = track_beat(h[0], h[1], h[2], f);
-    check(check_track(model.geom, beat, reason, applied), {"model fit within the bounds:", reason});
+    f    = tf_calc::fit(h[0], h[1], h[2]);
+    beat = tf_calc::track_beat(h[0], h[1], h[2], f);
+    check(tf_accuracy::check_track(model.geom, beat, reason, applied), {"model fit within the bounds:", reason});
     if (applied) n++;
   end
   $display("model: %0d fits checked against double precision", n);
