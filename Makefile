@@ -166,18 +166,27 @@ TF_END_BUILDS := H=16 H=64 LINKS=4 LINKS=16 OUT_DEPTH=32 OUT_DEPTH=128
 TF_BUILDS    := default $(TF_END_BUILDS)
 
 # Top-level tests of the track finder, run in both simulators
-TF_TESTS     :=
+TF_TESTS     := model smoke regs rate efficiency overload format epoch backpressure enable settings \
+                counters reset corners random
 
-# Tests run again from a random start state of the design in both simulators
-TF_RANDOM_TESTS :=
+# Every test runs again from a random start state of the design in Verilator,
+# and these also in the four-state simulator
+TF_RANDOM_TESTS := smoke rate format epoch reset corners
 
 # Tests run at every end build, in both simulators
-TF_END_TESTS :=
+TF_END_TESTS := rate corners
 
-# Failing tests kept in the suite; each one is listed in the README
+# Failing tests kept in the suite; each one is listed in the README, as test,
+# test:simulator or, at an end build, test:build
 TF_KNOWN_FAIL :=
 
-.PHONY: tf-lint tf-elab tf-test
+TF_SIM       = $(BUILD)/tf
+TF_SOURCES   = $(shell cat $(TF_RTL_F) $(TF_TB_F) | grep -v '^+') $(TF_SVA) $(wildcard dv/tf/tests/*.svh)
+TF_VERILATED = $(TF_SIM)/verilator/Vtb_tf_top
+TF_END_DIR   = $(TF_SIM)/ends
+TF_END_BINS  = $(foreach build,$(TF_END_BUILDS),$(TF_END_DIR)/$(subst =,-,$(build))/Vtb_tf_top)
+
+.PHONY: tf-lint tf-elab tf-test tf-test-top tf-test-random tf-test-ends
 
 tf-lint:
 	@for build in $(TF_BUILDS); do \
@@ -201,6 +210,52 @@ tf-elab:
 	    && echo "elab: tf $$build" || { cat $$log; exit 1; }; \
 	done
 	@echo "elab: tf passed"
+
+$(TF_SIM)/all.f: $(TF_RTL_F) $(TF_TB_F) $(TF_SVA)
+	@mkdir -p $(@D)
+	( cat $(TF_RTL_F); printf '%s\n' $(TF_SVA); cat $(TF_TB_F) ) > $@
+
+$(TF_VERILATED): $(TF_SIM)/all.f $(TF_SOURCES)
+	$(VERILATOR_SIM) -f $(TF_SIM)/all.f --top-module tb_tf_top --Mdir $(@D) -o $(@F) \
+	    > $(TF_SIM)/verilator.build.log 2>&1 || (tail -40 $(TF_SIM)/verilator.build.log; exit 1)
+
+# One Verilator binary per end build, in a folder named after the build
+$(TF_END_DIR)/%/Vtb_tf_top: $(TF_SIM)/all.f $(TF_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR_SIM) -f $(TF_SIM)/all.f -G$(subst -,=,$*) --top-module tb_tf_top --Mdir $(@D) -o $(@F) \
+	    > $(@D).build.log 2>&1 || (tail -40 $(@D).build.log; exit 1)
+
+tf-test: tf-test-top tf-test-random tf-test-ends
+
+tf-test-top: $(TF_SIM)/all.f $(TF_VERILATED)
+	@BUILD=$(TF_SIM) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(TF_KNOWN_FAIL)" COVERAGE_DIR=$(TF_SIM)/coverage \
+	  SIM_CMD="$(call sim_cmd,$(TF_SIM)/all.f,tb_tf_top)" \
+	  VERILATED=$(TF_VERILATED) bash dv/regress.sh $(TF_TESTS)
+
+tf-test-random: $(TF_SIM)/all.f $(TF_VERILATED)
+	@export BUILD=$(TF_SIM) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(TF_KNOWN_FAIL)" TAG=.rand \
+	  COVERAGE_DIR=$(TF_SIM)/coverage \
+	  SIM_CMD="$(call sim_cmd_random,$(TF_SIM)/all.f,tb_tf_top,$(TF_TOP),$(SEED))" \
+	  VERILATED=$(TF_VERILATED) \
+	  VERILATED_ARGS="+verilator+rand+reset+2 +verilator+seed+$(SEED)"; \
+	SIMS=verilator bash dv/regress.sh $(TF_TESTS); status=$$?; \
+	SIMS=sim bash dv/regress.sh $(TF_RANDOM_TESTS) && exit $$status
+
+tf-test-ends: $(TF_SIM)/all.f $(TF_END_BINS)
+	@status=0; passed=0; failed=0; \
+	for build in $(TF_END_BUILDS); do for test in $(TF_END_TESTS); do for sim in sim verilator; do \
+	  log=$(TF_END_DIR)/$$test.$$build.$$sim.log; \
+	  if [ $$sim = sim ]; then \
+	    $(call sim_run,$(TF_SIM)/all.f,tb_tf_top,$(SEED),-G$$build +TEST=$$test +SEED=$(SEED),$$log); \
+	  else \
+	    $(TF_END_DIR)/$${build/=/-}/Vtb_tf_top +TEST=$$test +SEED=$(SEED) > $$log 2>&1; \
+	  fi; run=$$?; \
+	  if [ $$run -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' $$log; then \
+	    echo "PASS $$test $$build $$sim"; passed=$$((passed + 1)); \
+	  elif [[ " $(TF_KNOWN_FAIL) " == *" $$test:$$build "* ]]; then echo "known issue: $$test $$build $$sim"; \
+	  else echo "FAIL $$test $$build $$sim (exit $$run, $$log)"; failed=$$((failed + 1)); status=1; fi; \
+	done; done; done; \
+	echo "$$passed passed, $$failed failed"; exit $$status
 
 # Synthesis of the default build, or of one unit with UNIT=module, at 450 MHz
 TF_SYN_ENV = SYN_TOP=$(or $(UNIT),$(TF_TOP)) SYN_FILES=$(TF_RTL_F) SYN_SDC=syn/ahs_tf_top.sdc SYN_CLOCKS=clk
