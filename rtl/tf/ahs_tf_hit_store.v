@@ -96,7 +96,6 @@ module ahs_tf_hit_store #(
     // verilog_format: off
     localparam SLOTS     = 3;
     localparam LAYERS    = 3;
-    localparam LANES     = 2;
     localparam INDEX_W   = $clog2(H);
     localparam FILL_W    = INDEX_W + 1;
     localparam ROW_W     = INDEX_W - 1;
@@ -464,6 +463,44 @@ module ahs_tf_hit_store #(
     assign core_idle = (&slot_free) && scan_idle && enum_idle;
 
     // ------------------------------------------------------------------------
+    // Write stage
+    // ------------------------------------------------------------------------
+    // Entry writes land one clock after the hit, while the fill counts move
+    // in the clock of the hit. Nothing reads a slot earlier than two clocks
+    // after its end, so the late write is never seen.
+    reg [ LAYERS-1:0] w_take0_q;
+    reg [ LAYERS-1:0] w_take1_q;
+    reg [INDEX_W-1:0] w_index0_q  [0:LAYERS-1];
+    reg [INDEX_W-1:0] w_index1_q  [0:LAYERS-1];
+    reg [        1:0] w_slot_q;
+    reg [  WIN_W-1:0] w_fields0_q;
+    reg [  WIN_W-1:0] w_fields1_q;
+    reg [ENTRY_W-1:0] w_entry0_q;
+    reg [ENTRY_W-1:0] w_entry1_q;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            w_take0_q <= {LAYERS{1'b0}};
+            w_take1_q <= {LAYERS{1'b0}};
+        end else begin
+            w_take0_q <= lane0_take;
+            w_take1_q <= lane1_take;
+        end
+    end
+
+    always @(posedge clk) begin
+        for (l = 0; l < LAYERS; l = l + 1) begin
+            w_index0_q[l] <= lane0_index[l];
+            w_index1_q[l] <= lane1_index[l];
+        end
+        w_slot_q    <= load_slot_q;
+        w_fields0_q <= {gh_phi[15:0], gh_z[15:0], gh_word[AHS_TF_TICK_LSB+:AHS_TF_TICK_W]};
+        w_fields1_q <= {gh_phi[31:16], gh_z[31:16], gh_word[32+AHS_TF_TICK_LSB+:AHS_TF_TICK_W]};
+        w_entry0_q  <= {gh_word[31:AHS_TF_HIT_KEEP_LSB], gh_z[15:0], gh_y[15:0], gh_x[15:0]};
+        w_entry1_q  <= {gh_word[63:32+AHS_TF_HIT_KEEP_LSB], gh_z[31:16], gh_y[31:16], gh_x[31:16]};
+    end
+
+    // ------------------------------------------------------------------------
     // Window fields in flops
     // ------------------------------------------------------------------------
     wire [3*H*WIN_W-1:0] win_fields[0:LAYERS-1];
@@ -482,21 +519,15 @@ module ahs_tf_hit_store #(
                     wire             write0;
                     wire             write1;
 
-                    assign here   = (load_slot_q == SLOT);
-                    assign write0 = here && lane0_take[gl] && (lane0_index[gl] == ENTRY);
-                    assign write1 = here && lane1_take[gl] && (lane1_index[gl] == ENTRY);
+                    assign here   = (w_slot_q == SLOT);
+                    assign write0 = here && w_take0_q[gl] && (w_index0_q[gl] == ENTRY);
+                    assign write1 = here && w_take1_q[gl] && (w_index1_q[gl] == ENTRY);
 
                     always @(posedge clk) begin
                         if (write0) begin
-                            fields_q <= {
-                                gh_phi[15:0], gh_z[15:0], gh_word[AHS_TF_TICK_LSB+:AHS_TF_TICK_W]
-                            };
+                            fields_q <= w_fields0_q;
                         end else if (write1) begin
-                            fields_q <= {
-                                gh_phi[31:16],
-                                gh_z[31:16],
-                                gh_word[32+AHS_TF_TICK_LSB+:AHS_TF_TICK_W]
-                            };
+                            fields_q <= w_fields1_q;
                         end
                     end
 
@@ -536,13 +567,6 @@ module ahs_tf_hit_store #(
     // ------------------------------------------------------------------------
     // Entry banks, even and odd entry index
     // ------------------------------------------------------------------------
-    wire [ENTRY_W-1:0] lane_entry[0:LANES-1];
-
-    assign lane_entry[0] = {gh_word[31:AHS_TF_HIT_KEEP_LSB], gh_z[15:0], gh_y[15:0], gh_x[15:0]};
-    assign lane_entry[1] = {
-        gh_word[63:32+AHS_TF_HIT_KEEP_LSB], gh_z[31:16], gh_y[31:16], gh_x[31:16]
-    };
-
     generate
         for (gl = 0; gl < LAYERS; gl = gl + 1) begin : g_bank_layer
             wire [        1:0] read_slot;
@@ -562,10 +586,10 @@ module ahs_tf_hit_store #(
                 wire [BANK_AW-1:0] write_addr;
                 wire [BANK_AW-1:0] read_addr;
 
-                assign from_lane0 = lane0_take[gl] && (lane0_index[gl][0] == BANK[0]);
-                assign write = from_lane0 || (lane1_take[gl] && (lane1_index[gl][0] == BANK[0]));
-                assign write_row   = from_lane0 ? lane0_index[gl][INDEX_W-1:1] : lane1_index[gl][INDEX_W-1:1];
-                assign write_addr = bank_address(load_slot_q, write_row);
+                assign from_lane0 = w_take0_q[gl] && (w_index0_q[gl][0] == BANK[0]);
+                assign write = from_lane0 || (w_take1_q[gl] && (w_index1_q[gl][0] == BANK[0]));
+                assign write_row = from_lane0 ? w_index0_q[gl][INDEX_W-1:1] : w_index1_q[gl][INDEX_W-1:1];
+                assign write_addr = bank_address(w_slot_q, write_row);
                 assign read_addr = bank_address(read_slot, read_index[INDEX_W-1:1]);
 
                 ahs_dc_ram #(
@@ -575,7 +599,7 @@ module ahs_tf_hit_store #(
                     .wr_clk (clk),
                     .wr_en  (write),
                     .wr_addr(write_addr),
-                    .wr_data(from_lane0 ? lane_entry[0] : lane_entry[1]),
+                    .wr_data(from_lane0 ? w_entry0_q : w_entry1_q),
                     .rd_addr(read_addr),
                     .rd_data(read_data[gs])
                 );

@@ -80,6 +80,10 @@ module ahs_tf_pair_enum #(
     localparam INDEX_W  = $clog2(H);
     localparam NUMBER_W = INDEX_W + 1;
     localparam CREDIT_W = $clog2(OUT_DEPTH) + 1;
+    localparam GROUP_W  = 8;
+    localparam BIT_IW   = 3;
+    localparam GROUPS   = 2 * H / GROUP_W;
+    localparam GROUP_IW = NUMBER_W - BIT_IW;
 
     localparam integer        OUT_DEPTH_I  = OUT_DEPTH;
     localparam [CREDIT_W-1:0] CREDIT_RESET = OUT_DEPTH_I[CREDIT_W-1:0];
@@ -88,31 +92,96 @@ module ahs_tf_pair_enum #(
     // ------------------------------------------------------------------------
     // Pair walk helpers
     // ------------------------------------------------------------------------
-    // Bit k is set when any bit below k is set. The doubling shifts keep the
-    // OR tree logarithmic over the 2H bits.
-    function [2*H-1:0] below_any;
+    // The 2H-bit match vectors are walked in groups of GROUP_W bits with a
+    // flag per non-empty group, so the lowest set bit is found by two short
+    // priority encoders instead of one across all 2H bits.
+    function [GROUPS-1:0] group_flags;
         input [2*H-1:0] bits;
-        reg [2*H-1:0] prefix;
-        integer shift;
+        integer group;
         begin
-            prefix = bits;
-            for (shift = 1; shift < 2 * H; shift = shift * 2) begin
-                prefix = prefix | (prefix << shift);
+            for (group = 0; group < GROUPS; group = group + 1) begin
+                group_flags[group] = |bits[GROUP_W*group+:GROUP_W];
             end
-            below_any = prefix << 1;
         end
     endfunction
 
-    function [NUMBER_W-1:0] encode;
-        input [2*H-1:0] one_hot;
+    function [GROUPS-1:0] lowest_group;
+        input [GROUPS-1:0] flags;
+        reg seen;
+        integer group;
+        begin
+            seen = 1'b0;
+            for (group = 0; group < GROUPS; group = group + 1) begin
+                lowest_group[group] = flags[group] && !seen;
+                seen                = seen || flags[group];
+            end
+        end
+    endfunction
+
+    function [GROUP_W-1:0] lowest_bit;
+        input [GROUP_W-1:0] bits;
+        reg seen;
+        integer position;
+        begin
+            seen = 1'b0;
+            for (position = 0; position < GROUP_W; position = position + 1) begin
+                lowest_bit[position] = bits[position] && !seen;
+                seen                 = seen || bits[position];
+            end
+        end
+    endfunction
+
+    // Bits of the group selected by a one-hot flag vector
+    function [GROUP_W-1:0] group_bits;
+        input [2*H-1:0] bits;
+        input [GROUPS-1:0] select;
+        integer group;
+        begin
+            group_bits = {GROUP_W{1'b0}};
+            for (group = 0; group < GROUPS; group = group + 1) begin
+                group_bits = group_bits | (bits[GROUP_W*group+:GROUP_W] & {GROUP_W{select[group]}});
+            end
+        end
+    endfunction
+
+    // The single bit of a group and a position within it
+    function [2*H-1:0] bit_mask;
+        input [GROUPS-1:0] group_select;
+        input [GROUP_W-1:0] bit_select;
+        integer group;
+        begin
+            for (group = 0; group < GROUPS; group = group + 1) begin
+                bit_mask[GROUP_W*group+:GROUP_W] = bit_select & {GROUP_W{group_select[group]}};
+            end
+        end
+    endfunction
+
+    function [GROUP_IW-1:0] encode_group;
+        input [GROUPS-1:0] one_hot;
+        integer bit_index;
+        integer group;
+        begin
+            encode_group = {GROUP_IW{1'b0}};
+            for (bit_index = 0; bit_index < GROUP_IW; bit_index = bit_index + 1) begin
+                for (group = 0; group < GROUPS; group = group + 1) begin
+                    if (((group >> bit_index) & 1) == 1) begin
+                        encode_group[bit_index] = encode_group[bit_index] | one_hot[group];
+                    end
+                end
+            end
+        end
+    endfunction
+
+    function [BIT_IW-1:0] encode_bit;
+        input [GROUP_W-1:0] one_hot;
         integer bit_index;
         integer position;
         begin
-            encode = {NUMBER_W{1'b0}};
-            for (bit_index = 0; bit_index < NUMBER_W; bit_index = bit_index + 1) begin
-                for (position = 0; position < 2 * H; position = position + 1) begin
+            encode_bit = {BIT_IW{1'b0}};
+            for (bit_index = 0; bit_index < BIT_IW; bit_index = bit_index + 1) begin
+                for (position = 0; position < GROUP_W; position = position + 1) begin
                     if (((position >> bit_index) & 1) == 1) begin
-                        encode[bit_index] = encode[bit_index] | one_hot[position];
+                        encode_bit[bit_index] = encode_bit[bit_index] | one_hot[position];
                     end
                 end
             end
@@ -139,8 +208,10 @@ module ahs_tf_pair_enum #(
     reg                 seed_prev_q;
     reg  [ INDEX_W-1:0] seed_index_q;
     reg  [     2*H-1:0] inner_q;
+    reg  [  GROUPS-1:0] inner_groups_q;
     reg  [     2*H-1:0] outer_all_q;
     reg  [     2*H-1:0] outer_q;
+    reg  [  GROUPS-1:0] outer_groups_q;
     reg  [         3:0] left_q;
     reg  [        15:0] seeds_q;
     reg  [CREDIT_W-1:0] credit_q;
@@ -153,14 +224,18 @@ module ahs_tf_pair_enum #(
     wire                last_item;
     wire                load;
     wire [     2*H-1:0] cur_half;
-    wire [     2*H-1:0] inner_below;
-    wire [     2*H-1:0] outer_below;
-    wire [     2*H-1:0] inner_first;
-    wire [     2*H-1:0] outer_first;
-    wire [     2*H-1:0] inner_rest;
-    wire [     2*H-1:0] outer_rest;
-    wire [     2*H-1:0] outer_reload;
+    wire [  GROUPS-1:0] cur_groups;
+    wire [  GROUPS-1:0] inner_group;
+    wire [ GROUP_W-1:0] inner_bits;
+    wire [ GROUP_W-1:0] inner_bit;
+    wire [  GROUPS-1:0] inner_groups_rest;
+    wire [  GROUPS-1:0] outer_group;
+    wire [ GROUP_W-1:0] outer_bits;
+    wire [ GROUP_W-1:0] outer_bit;
+    wire [  GROUPS-1:0] outer_groups_rest;
+    wire                outer_done;
     wire                next_inner_prev;
+    wire                reload_cur_only;
     wire [NUMBER_W-1:0] inner_number;
     wire [NUMBER_W-1:0] outer_number;
     wire [        15:0] cands_base;
@@ -175,51 +250,72 @@ module ahs_tf_pair_enum #(
 
     // Lowest inner number, then lowest outer number
     assign cur_half = {{H{1'b1}}, {H{1'b0}}};
-    assign inner_below = below_any(inner_q);
-    assign outer_below = below_any(outer_q);
-    assign inner_first = inner_q & ~inner_below;
-    assign outer_first = outer_q & ~outer_below;
-    assign inner_rest = inner_q & inner_below;
-    assign outer_rest = outer_q & outer_below;
-    assign next_inner_prev = |inner_rest[H-1:0];
-    assign outer_reload = (seed_prev_q && next_inner_prev) ? (outer_all_q & cur_half) : outer_all_q;
-    assign inner_number = encode(inner_first);
-    assign outer_number = encode(outer_first);
+    assign cur_groups = {{(GROUPS / 2) {1'b1}}, {(GROUPS / 2) {1'b0}}};
+
+    assign inner_group = lowest_group(inner_groups_q);
+    assign inner_bits = group_bits(inner_q, inner_group);
+    assign inner_bit = lowest_bit(inner_bits);
+    assign inner_groups_rest = (inner_bits == inner_bit) ? (inner_groups_q & ~inner_group) : inner_groups_q;
+    assign inner_number = {encode_group(inner_group), encode_bit(inner_bit)};
+
+    assign outer_group = lowest_group(outer_groups_q);
+    assign outer_bits = group_bits(outer_q, outer_group);
+    assign outer_bit = lowest_bit(outer_bits);
+    assign outer_groups_rest = (outer_bits == outer_bit) ? (outer_groups_q & ~outer_group) : outer_groups_q;
+    assign outer_number = {encode_group(outer_group), encode_bit(outer_bit)};
+
+    // Once the outer hits of an inner hit are used up, the next inner hit
+    // takes them again, only those of B when both seed and inner hit lie in
+    // B - 1.
+    assign outer_done = (outer_groups_rest == {GROUPS{1'b0}});
+    assign next_inner_prev = |inner_groups_rest[GROUPS/2-1:0];
+    assign reload_cur_only = seed_prev_q && next_inner_prev;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            cur_valid_q  <= 1'b0;
-            cur_kind_q   <= AHS_TF_KIND_HEADER;
-            cur_slot_q   <= 2'd0;
-            prev_slot_q  <= 2'd0;
-            seed_prev_q  <= 1'b0;
-            seed_index_q <= {INDEX_W{1'b0}};
-            inner_q      <= {2 * H{1'b0}};
-            outer_all_q  <= {2 * H{1'b0}};
-            outer_q      <= {2 * H{1'b0}};
-            left_q       <= 4'd0;
-            seeds_q      <= 16'd0;
+            cur_valid_q    <= 1'b0;
+            cur_kind_q     <= AHS_TF_KIND_HEADER;
+            cur_slot_q     <= 2'd0;
+            prev_slot_q    <= 2'd0;
+            seed_prev_q    <= 1'b0;
+            seed_index_q   <= {INDEX_W{1'b0}};
+            inner_q        <= {2 * H{1'b0}};
+            inner_groups_q <= {GROUPS{1'b0}};
+            outer_all_q    <= {2 * H{1'b0}};
+            outer_q        <= {2 * H{1'b0}};
+            outer_groups_q <= {GROUPS{1'b0}};
+            left_q         <= 4'd0;
+            seeds_q        <= 16'd0;
         end else if (load) begin
-            cur_valid_q  <= 1'b1;
-            cur_kind_q   <= sr_kind;
-            cur_slot_q   <= sr_cur_slot;
-            prev_slot_q  <= sr_prev_slot;
-            seed_prev_q  <= sr_seed_prev;
-            seed_index_q <= sr_seed_index;
-            inner_q      <= sr_inner;
-            outer_all_q  <= sr_outer;
-            outer_q      <= sr_first_outer;
-            left_q       <= sr_count;
-            seeds_q      <= sr_seeds;
+            cur_valid_q    <= 1'b1;
+            cur_kind_q     <= sr_kind;
+            cur_slot_q     <= sr_cur_slot;
+            prev_slot_q    <= sr_prev_slot;
+            seed_prev_q    <= sr_seed_prev;
+            seed_index_q   <= sr_seed_index;
+            inner_q        <= sr_inner;
+            inner_groups_q <= group_flags(sr_inner);
+            outer_all_q    <= sr_outer;
+            outer_q        <= sr_first_outer;
+            outer_groups_q <= group_flags(sr_first_outer);
+            left_q         <= sr_count;
+            seeds_q        <= sr_seeds;
         end else if (fire && last_item) begin
             cur_valid_q <= 1'b0;
         end else if (fire_pair) begin
             left_q <= left_q - 4'd1;
-            if (outer_rest == {2 * H{1'b0}}) begin
-                inner_q <= inner_rest;
-                outer_q <= outer_reload;
+            if (outer_done) begin
+                inner_q <= inner_q & ~bit_mask(inner_group, inner_bit);
+                inner_groups_q <= inner_groups_rest;
+                outer_q <= reload_cur_only ? (outer_all_q & cur_half) : outer_all_q;
+                outer_groups_q <= reload_cur_only ? (group_flags(
+                    outer_all_q
+                ) & cur_groups) : group_flags(
+                    outer_all_q
+                );
             end else begin
-                outer_q <= outer_rest;
+                outer_q        <= outer_q & ~bit_mask(outer_group, outer_bit);
+                outer_groups_q <= outer_groups_rest;
             end
         end
     end
@@ -235,7 +331,9 @@ module ahs_tf_pair_enum #(
         end
     end
 
-    // Step counts for the trailer
+    // Step counts for the trailer. Cap drops are added one clock after the
+    // load of their seed, which is still ahead of the trailer because every
+    // seed record issues at least one candidate.
     assign cands_base = fire_header ? 16'd0 : step_cands_q;
     assign caps_base  = fire_header ? 16'd0 : step_caps_q;
 
@@ -246,32 +344,55 @@ module ahs_tf_pair_enum #(
             ev_cap_drops <= 16'd0;
         end else begin
             step_cands_q <= add_saturate(cands_base, {15'd0, fire_pair});
-            step_caps_q <= add_saturate(
-                caps_base, (load && (sr_kind == AHS_TF_KIND_TRACK)) ? sr_cap : 16'd0
-            );
+            step_caps_q  <= add_saturate(caps_base, ev_cap_drops);
             ev_cap_drops <= (load && (sr_kind == AHS_TF_KIND_TRACK)) ? sr_cap : 16'd0;
         end
     end
 
     // ------------------------------------------------------------------------
-    // Stage 1 : entry and record addresses
+    // Step records of the markers, cuts sampled with the header
     // ------------------------------------------------------------------------
-    reg                  e1_valid_q;
-    reg  [          1:0] e1_kind_q;
-    reg  [      3*2-1:0] e1_slot_q;
-    reg  [3*INDEX_W-1:0] e1_index_q;
-    reg  [          2:0] e1_prev_q;
-    reg  [          1:0] e1_step_slot_q;
-    reg  [         15:0] e1_seeds_q;
-    reg  [         15:0] e1_cands_q;
-    reg  [         15:0] e1_caps_q;
-    reg  [          1:0] e1_charge_q;
-    reg  [         31:0] e1_kappa_max_q;
-    reg  [         31:0] e1_dz_max_q;
+    reg [AHS_TF_STEP_W-1:0] step_record;
 
-    wire [          1:0] inner_slot;
-    wire [          1:0] middle_slot;
-    wire [          1:0] outer_slot;
+    always @(*) begin
+        step_record = {AHS_TF_STEP_W{1'b0}};
+        if (cur_kind_q == AHS_TF_KIND_HEADER) begin
+            step_record[AHS_TF_SH_EPOCH_LSB+:AHS_TF_EPOCH_W]   = rec_epoch;
+            step_record[AHS_TF_SH_BUCKET_LSB+:AHS_TF_BUCKET_W] = rec_bucket;
+            step_record[AHS_TF_SH_SKIP_LSB+:AHS_TF_SKIP_W]     = rec_skipped;
+            step_record[AHS_TF_SH_SEQ_LSB+:AHS_TF_SEQ_W]       = rec_seq;
+            step_record[AHS_TF_SH_ADJ_BIT]                     = rec_adjacent;
+            step_record[AHS_TF_SH_CHARGE_LSB+:AHS_TF_CHARGE_W] = cfg_charge;
+            step_record[AHS_TF_SH_KAPPA_LSB+:AHS_TF_CUT_W]     = cfg_kappa_max;
+            step_record[AHS_TF_SH_DZ_LSB+:AHS_TF_CUT_W]        = cfg_dz_max;
+        end else begin
+            step_record[AHS_TF_ST_LOST_BIT] = rec_lost;
+            step_record[AHS_TF_ST_TAKEN_IN_LSB+:AHS_TF_TAKEN_W] = rec_taken[0+:AHS_TF_TAKEN_W];
+            step_record[AHS_TF_ST_TAKEN_MD_LSB+:AHS_TF_TAKEN_W]    = rec_taken[AHS_TF_TAKEN_W+:AHS_TF_TAKEN_W];
+            step_record[AHS_TF_ST_TAKEN_OT_LSB+:AHS_TF_TAKEN_W]    = rec_taken[2*AHS_TF_TAKEN_W+:AHS_TF_TAKEN_W];
+            step_record[AHS_TF_ST_DROP_IN_LSB+:AHS_TF_CNT_W] = rec_drop[0+:AHS_TF_CNT_W];
+            step_record[AHS_TF_ST_DROP_MD_LSB+:AHS_TF_CNT_W] = rec_drop[AHS_TF_CNT_W+:AHS_TF_CNT_W];
+            step_record[AHS_TF_ST_DROP_OT_LSB+:AHS_TF_CNT_W]       = rec_drop[2*AHS_TF_CNT_W+:AHS_TF_CNT_W];
+            step_record[AHS_TF_ST_UNUSED_LSB+:AHS_TF_CNT_W] = rec_unused;
+            step_record[AHS_TF_ST_SEEDS_LSB+:AHS_TF_CNT_W] = seeds_q;
+            step_record[AHS_TF_ST_CANDS_LSB+:AHS_TF_CNT_W] = step_cands_q;
+            step_record[AHS_TF_ST_CAP_LSB+:AHS_TF_CNT_W] = step_caps_q;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 1 : entry addresses
+    // ------------------------------------------------------------------------
+    reg                      e1_valid_q;
+    reg  [              1:0] e1_kind_q;
+    reg  [          3*2-1:0] e1_slot_q;
+    reg  [    3*INDEX_W-1:0] e1_index_q;
+    reg  [              2:0] e1_prev_q;
+    reg  [AHS_TF_STEP_W-1:0] e1_step_q;
+
+    wire [              1:0] inner_slot;
+    wire [              1:0] middle_slot;
+    wire [              1:0] outer_slot;
 
     assign inner_slot  = inner_number[INDEX_W] ? cur_slot_q : prev_slot_q;
     assign middle_slot = seed_prev_q ? prev_slot_q : cur_slot_q;
@@ -287,63 +408,29 @@ module ahs_tf_pair_enum #(
 
     always @(posedge clk) begin
         if (fire) begin
-            e1_kind_q      <= cur_kind_q;
-            e1_slot_q      <= {outer_slot, middle_slot, inner_slot};
-            e1_index_q     <= {outer_number[INDEX_W-1:0], seed_index_q, inner_number[INDEX_W-1:0]};
-            e1_prev_q      <= {!outer_number[INDEX_W], seed_prev_q, !inner_number[INDEX_W]};
-            e1_step_slot_q <= cur_slot_q;
-            e1_seeds_q     <= seeds_q;
-            e1_cands_q     <= step_cands_q;
-            e1_caps_q      <= step_caps_q;
+            e1_kind_q  <= cur_kind_q;
+            e1_slot_q  <= {outer_slot, middle_slot, inner_slot};
+            e1_index_q <= {outer_number[INDEX_W-1:0], seed_index_q, inner_number[INDEX_W-1:0]};
+            e1_prev_q  <= {!outer_number[INDEX_W], seed_prev_q, !inner_number[INDEX_W]};
         end
-        if (fire_header) begin
-            e1_charge_q    <= cfg_charge;
-            e1_kappa_max_q <= cfg_kappa_max;
-            e1_dz_max_q    <= cfg_dz_max;
+        if (fire && (cur_kind_q != AHS_TF_KIND_TRACK)) begin
+            e1_step_q <= step_record;
         end
     end
 
     assign rd_slot  = e1_slot_q;
     assign rd_index = e1_index_q;
-    assign rec_slot = e1_step_slot_q;
+    assign rec_slot = cur_slot_q;
 
-    // The trailer has passed the reads of every candidate of its step, so
-    // the store may release slots from here on.
-    assign sd_valid = e1_valid_q && (e1_kind_q == AHS_TF_KIND_TRAILER);
-    assign sd_slot  = e1_step_slot_q;
+    // The last candidate of the step reads its entries in the clock in which
+    // the trailer issues, so the store may release slots from the next clock.
+    assign sd_valid = fire && (cur_kind_q == AHS_TF_KIND_TRAILER);
+    assign sd_slot  = cur_slot_q;
     assign ev_cand  = e1_valid_q && (e1_kind_q == AHS_TF_KIND_TRACK);
 
     // ------------------------------------------------------------------------
     // Stage 2 : item to the fit with its entries
     // ------------------------------------------------------------------------
-    reg [AHS_TF_STEP_W-1:0] step_record;
-
-    always @(*) begin
-        step_record = {AHS_TF_STEP_W{1'b0}};
-        if (e1_kind_q == AHS_TF_KIND_HEADER) begin
-            step_record[AHS_TF_SH_EPOCH_LSB+:AHS_TF_EPOCH_W]   = rec_epoch;
-            step_record[AHS_TF_SH_BUCKET_LSB+:AHS_TF_BUCKET_W] = rec_bucket;
-            step_record[AHS_TF_SH_SKIP_LSB+:AHS_TF_SKIP_W]     = rec_skipped;
-            step_record[AHS_TF_SH_SEQ_LSB+:AHS_TF_SEQ_W]       = rec_seq;
-            step_record[AHS_TF_SH_ADJ_BIT]                     = rec_adjacent;
-            step_record[AHS_TF_SH_CHARGE_LSB+:AHS_TF_CHARGE_W] = e1_charge_q;
-            step_record[AHS_TF_SH_KAPPA_LSB+:AHS_TF_CUT_W]     = e1_kappa_max_q;
-            step_record[AHS_TF_SH_DZ_LSB+:AHS_TF_CUT_W]        = e1_dz_max_q;
-        end else begin
-            step_record[AHS_TF_ST_LOST_BIT] = rec_lost;
-            step_record[AHS_TF_ST_TAKEN_IN_LSB+:AHS_TF_TAKEN_W] = rec_taken[0+:AHS_TF_TAKEN_W];
-            step_record[AHS_TF_ST_TAKEN_MD_LSB+:AHS_TF_TAKEN_W]    = rec_taken[AHS_TF_TAKEN_W+:AHS_TF_TAKEN_W];
-            step_record[AHS_TF_ST_TAKEN_OT_LSB+:AHS_TF_TAKEN_W]    = rec_taken[2*AHS_TF_TAKEN_W+:AHS_TF_TAKEN_W];
-            step_record[AHS_TF_ST_DROP_IN_LSB+:AHS_TF_CNT_W] = rec_drop[0+:AHS_TF_CNT_W];
-            step_record[AHS_TF_ST_DROP_MD_LSB+:AHS_TF_CNT_W] = rec_drop[AHS_TF_CNT_W+:AHS_TF_CNT_W];
-            step_record[AHS_TF_ST_DROP_OT_LSB+:AHS_TF_CNT_W]       = rec_drop[2*AHS_TF_CNT_W+:AHS_TF_CNT_W];
-            step_record[AHS_TF_ST_UNUSED_LSB+:AHS_TF_CNT_W] = rec_unused;
-            step_record[AHS_TF_ST_SEEDS_LSB+:AHS_TF_CNT_W] = e1_seeds_q;
-            step_record[AHS_TF_ST_CANDS_LSB+:AHS_TF_CNT_W] = e1_cands_q;
-            step_record[AHS_TF_ST_CAP_LSB+:AHS_TF_CNT_W] = e1_caps_q;
-        end
-    end
-
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             fi_valid <= 1'b0;
@@ -363,7 +450,7 @@ module ahs_tf_pair_enum #(
             fi_x    <= rd_x;
             fi_y    <= rd_y;
             fi_z    <= rd_z;
-            fi_step <= step_record;
+            fi_step <= e1_step_q;
         end
     end
 

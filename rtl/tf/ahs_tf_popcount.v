@@ -12,32 +12,27 @@ module ahs_tf_popcount #(
     localparam LEVELS  = $clog2(N);
     localparam COUNT_W = LEVELS + 1;
     localparam LEAVES  = 1 << LEVELS;
+    localparam NODES   = 2 * LEAVES - 1;
     // verilog_format: on
 
-    genvar level;
     genvar node;
 
-    generate
-        for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
-            wire [(LEAVES>>level)*COUNT_W-1:0] sum;
+    // Heap order: node k adds nodes 2k + 1 and 2k + 2, and the leaves are
+    // the last LEAVES nodes
+    wire [COUNT_W-1:0] sum[0:NODES-1];
 
-            if (level == 0) begin : g_leaf
-                for (node = 0; node < LEAVES; node = node + 1) begin : g_node
-                    if (node < N) begin : g_bit
-                        assign sum[COUNT_W*node+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, bits[node]};
-                    end else begin : g_pad
-                        assign sum[COUNT_W*node+:COUNT_W] = {COUNT_W{1'b0}};
-                    end
-                end
-            end else begin : g_add
-                for (node = 0; node < (LEAVES >> level); node = node + 1) begin : g_node
-                    assign sum[COUNT_W*node+:COUNT_W] = g_level[level-1].sum[COUNT_W*(2*node)+:COUNT_W]
-                        + g_level[level-1].sum[COUNT_W*(2*node+1)+:COUNT_W];
-                end
+    generate
+        for (node = 0; node < NODES; node = node + 1) begin : g_node
+            if (node < LEAVES - 1) begin : g_add
+                assign sum[node] = sum[2*node+1] + sum[2*node+2];
+            end else if (node - (LEAVES - 1) < N) begin : g_bit
+                assign sum[node] = {{(COUNT_W - 1) {1'b0}}, bits[node-(LEAVES-1)]};
+            end else begin : g_pad
+                assign sum[node] = {COUNT_W{1'b0}};
             end
         end
     endgenerate
 
-    assign count = g_level[LEVELS].sum;
+    assign count = sum[0];
 
 endmodule

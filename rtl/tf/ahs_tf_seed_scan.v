@@ -104,6 +104,8 @@ module ahs_tf_seed_scan #(
     reg  [          3:0] cand_max_q;
     reg  [RESERVE_W-1:0] reserved_q;
 
+    reg  [          1:0] state_next;
+    reg  [  INDEX_W-1:0] index_next;
     wire                 room;
     wire                 issue;
     wire                 issue_seed;
@@ -112,6 +114,7 @@ module ahs_tf_seed_scan #(
     wire [          1:0] issue_kind;
     wire                 push;
     wire                 drop;
+    wire                 bypass;
 
     assign room = (reserved_q != RESERVE_FULL);
     assign sq_take = room && (state_q == SCAN_IDLE) && sq_valid;
@@ -121,6 +124,49 @@ module ahs_tf_seed_scan #(
     assign last_cur = ({1'b0, seed_index_q} == seeds_cur_q - 1'b1);
     assign issue_kind = (state_q == SCAN_IDLE) ? AHS_TF_KIND_HEADER
                       : (state_q == SCAN_TRAILER) ? AHS_TF_KIND_TRAILER : AHS_TF_KIND_TRACK;
+
+
+    always @(*) begin
+        state_next = state_q;
+        index_next = seed_index_q;
+        case (state_q)
+            SCAN_IDLE: begin
+                if (sq_take) begin
+                    index_next = {INDEX_W{1'b0}};
+                    if (sq_seeds_prev != {FILL_W{1'b0}}) begin
+                        state_next = SCAN_PREV;
+                    end else if (sq_seeds_cur != {FILL_W{1'b0}}) begin
+                        state_next = SCAN_CUR;
+                    end else begin
+                        state_next = SCAN_TRAILER;
+                    end
+                end
+            end
+            SCAN_PREV: begin
+                if (room) begin
+                    index_next = seed_index_q + 1'b1;
+                    if (last_prev) begin
+                        index_next = {INDEX_W{1'b0}};
+                        state_next = (seeds_cur_q != {FILL_W{1'b0}}) ? SCAN_CUR : SCAN_TRAILER;
+                    end
+                end
+            end
+            SCAN_CUR: begin
+                if (room) begin
+                    index_next = seed_index_q + 1'b1;
+                    if (last_cur) begin
+                        index_next = {INDEX_W{1'b0}};
+                        state_next = SCAN_TRAILER;
+                    end
+                end
+            end
+            default: begin
+                if (room) begin
+                    state_next = SCAN_IDLE;
+                end
+            end
+        endcase
+    end
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -139,56 +185,22 @@ module ahs_tf_seed_scan #(
             cand_max_q      <= 4'd1;
             ev_seed         <= 1'b0;
         end else begin
-            ev_seed <= issue_seed;
-
-            case (state_q)
-                SCAN_IDLE: begin
-                    if (sq_take) begin
-                        step_cur_q      <= sq_slot;
-                        step_prev_q     <= sq_prev_slot;
-                        step_adjacent_q <= sq_adjacent;
-                        seeds_prev_q    <= sq_seeds_prev;
-                        seeds_cur_q     <= sq_seeds_cur;
-                        seed_index_q    <= {INDEX_W{1'b0}};
-                        wt_q            <= cfg_wt;
-                        wp_in_q         <= cfg_wp_in;
-                        wz_in_q         <= cfg_wz_in;
-                        wp_out_q        <= cfg_wp_out;
-                        wz_out_q        <= cfg_wz_out;
-                        cand_max_q      <= (cfg_cand_max == 4'd0) ? 4'd1 : cfg_cand_max;
-                        if (sq_seeds_prev != {FILL_W{1'b0}}) begin
-                            state_q <= SCAN_PREV;
-                        end else if (sq_seeds_cur != {FILL_W{1'b0}}) begin
-                            state_q <= SCAN_CUR;
-                        end else begin
-                            state_q <= SCAN_TRAILER;
-                        end
-                    end
-                end
-                SCAN_PREV: begin
-                    if (room) begin
-                        seed_index_q <= seed_index_q + 1'b1;
-                        if (last_prev) begin
-                            seed_index_q <= {INDEX_W{1'b0}};
-                            state_q <= (seeds_cur_q != {FILL_W{1'b0}}) ? SCAN_CUR : SCAN_TRAILER;
-                        end
-                    end
-                end
-                SCAN_CUR: begin
-                    if (room) begin
-                        seed_index_q <= seed_index_q + 1'b1;
-                        if (last_cur) begin
-                            seed_index_q <= {INDEX_W{1'b0}};
-                            state_q      <= SCAN_TRAILER;
-                        end
-                    end
-                end
-                default: begin
-                    if (room) begin
-                        state_q <= SCAN_IDLE;
-                    end
-                end
-            endcase
+            ev_seed      <= issue_seed;
+            state_q      <= state_next;
+            seed_index_q <= index_next;
+            if (sq_take) begin
+                step_cur_q      <= sq_slot;
+                step_prev_q     <= sq_prev_slot;
+                step_adjacent_q <= sq_adjacent;
+                seeds_prev_q    <= sq_seeds_prev;
+                seeds_cur_q     <= sq_seeds_cur;
+                wt_q            <= cfg_wt;
+                wp_in_q         <= cfg_wp_in;
+                wz_in_q         <= cfg_wz_in;
+                wp_out_q        <= cfg_wp_out;
+                wz_out_q        <= cfg_wz_out;
+                cand_max_q      <= (cfg_cand_max == 4'd0) ? 4'd1 : cfg_cand_max;
+            end
         end
     end
 
@@ -204,107 +216,26 @@ module ahs_tf_seed_scan #(
     end
 
     // ------------------------------------------------------------------------
-    // Stage 1 : record issued
+    // Seed fields, fetched one clock ahead of the issue
     // ------------------------------------------------------------------------
-    reg               r1_valid_q;
-    reg [        1:0] r1_kind_q;
-    reg               r1_seed_prev_q;
-    reg [INDEX_W-1:0] r1_seed_index_q;
-    reg [        1:0] r1_cur_q;
-    reg [        1:0] r1_prev_q;
-    reg               r1_adjacent_q;
-    reg [        1:0] r1_wt_q;
-    reg [       15:0] r1_wp_in_q;
-    reg [       15:0] r1_wz_in_q;
-    reg [       15:0] r1_wp_out_q;
-    reg [       15:0] r1_wz_out_q;
-    reg [        3:0] r1_cand_max_q;
-    reg [       15:0] r1_seeds_q;
+    reg  [       15:0] seed_phi_q;
+    reg  [       15:0] seed_z_q;
+    reg  [        1:0] seed_tick_q;
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            r1_valid_q <= 1'b0;
-        end else begin
-            r1_valid_q <= issue;
-        end
-    end
+    wire [        1:0] fetch_slot;
+    wire [INDEX_W+1:0] fetch_entry;
 
-    always @(posedge clk) begin
-        if (issue) begin
-            r1_kind_q <= issue_kind;
-            r1_seed_prev_q <= (state_q == SCAN_PREV);
-            r1_seed_index_q <= seed_index_q;
-            r1_cur_q <= sq_take ? sq_slot : step_cur_q;
-            r1_prev_q <= sq_take ? sq_prev_slot : step_prev_q;
-            r1_adjacent_q <= sq_take ? sq_adjacent : step_adjacent_q;
-            r1_wt_q <= wt_q;
-            r1_wp_in_q <= wp_in_q;
-            r1_wz_in_q <= wz_in_q;
-            r1_wp_out_q <= wp_out_q;
-            r1_wz_out_q <= wz_out_q;
-            r1_cand_max_q <= cand_max_q;
-            r1_seeds_q      <= {{(16 - FILL_W) {1'b0}}, seeds_prev_q}
-                + {{(16 - FILL_W) {1'b0}}, seeds_cur_q};
-        end
-    end
-
-    // ------------------------------------------------------------------------
-    // Stage 2 : seed fields
-    // ------------------------------------------------------------------------
-    reg                r2_valid_q;
-    reg  [        1:0] r2_kind_q;
-    reg                r2_seed_prev_q;
-    reg  [INDEX_W-1:0] r2_seed_index_q;
-    reg  [        1:0] r2_cur_q;
-    reg  [        1:0] r2_prev_q;
-    reg                r2_adjacent_q;
-    reg  [        1:0] r2_wt_q;
-    reg  [       15:0] r2_wp_in_q;
-    reg  [       15:0] r2_wz_in_q;
-    reg  [       15:0] r2_wp_out_q;
-    reg  [       15:0] r2_wz_out_q;
-    reg  [        3:0] r2_cand_max_q;
-    reg  [       15:0] r2_seeds_q;
-    reg  [       15:0] r2_phi_q;
-    reg  [       15:0] r2_z_q;
-    reg  [        2:0] r2_time_q;
-
-    wire [        1:0] seed_slot;
-    wire [INDEX_W+1:0] seed_entry;
-
-    assign seed_slot  = r1_seed_prev_q ? r1_prev_q : r1_cur_q;
-    assign seed_entry = {seed_slot, r1_seed_index_q};
+    assign fetch_slot  = (state_next == SCAN_PREV) ? (sq_take ? sq_prev_slot : step_prev_q)
+                                                   : (sq_take ? sq_slot : step_cur_q);
+    assign fetch_entry = {fetch_slot, index_next};
 
     // Seeds are taken by count, so the middle valid bits are not read
     wire unused_mid_valid = ^win_mid_valid;
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            r2_valid_q <= 1'b0;
-        end else begin
-            r2_valid_q <= r1_valid_q;
-        end
-    end
-
     always @(posedge clk) begin
-        if (r1_valid_q) begin
-            r2_kind_q       <= r1_kind_q;
-            r2_seed_prev_q  <= r1_seed_prev_q;
-            r2_seed_index_q <= r1_seed_index_q;
-            r2_cur_q        <= r1_cur_q;
-            r2_prev_q       <= r1_prev_q;
-            r2_adjacent_q   <= r1_adjacent_q;
-            r2_wt_q         <= r1_wt_q;
-            r2_wp_in_q      <= r1_wp_in_q;
-            r2_wz_in_q      <= r1_wz_in_q;
-            r2_wp_out_q     <= r1_wp_out_q;
-            r2_wz_out_q     <= r1_wz_out_q;
-            r2_cand_max_q   <= r1_cand_max_q;
-            r2_seeds_q      <= r1_seeds_q;
-            r2_phi_q        <= field16(win_mid_phi, seed_entry);
-            r2_z_q          <= field16(win_mid_z, seed_entry);
-            r2_time_q       <= {!r1_seed_prev_q, field2(win_mid_tick, seed_entry)};
-        end
+        seed_phi_q  <= field16(win_mid_phi, fetch_entry);
+        seed_z_q    <= field16(win_mid_z, fetch_entry);
+        seed_tick_q <= field2(win_mid_tick, fetch_entry);
     end
 
     function [15:0] field16;
@@ -324,64 +255,68 @@ module ahs_tf_seed_scan #(
     endfunction
 
     // ------------------------------------------------------------------------
-    // Stage 3 : window bounds of the seed
+    // Stage 1 : record issued with the window bounds of its seed
     // ------------------------------------------------------------------------
-    reg                   r3_valid_q;
-    reg     [        1:0] r3_kind_q;
-    reg                   r3_seed_prev_q;
-    reg     [INDEX_W-1:0] r3_seed_index_q;
-    reg     [        1:0] r3_cur_q;
-    reg     [        1:0] r3_prev_q;
-    reg                   r3_adjacent_q;
-    reg     [        3:0] r3_cand_max_q;
-    reg     [       15:0] r3_seeds_q;
-    reg     [        7:0] r3_time_ok_q;
-    reg     [        1:0] r3_phi_all_q;
-    reg     [        1:0] r3_phi_wrap_q;
-    reg     [   2*16-1:0] r3_phi_lo_q;
-    reg     [   2*16-1:0] r3_phi_hi_q;
-    reg     [ 2*ZB_W-1:0] r3_z_lo_q;
-    reg     [ 2*ZB_W-1:0] r3_z_hi_q;
+    reg                   r1_valid_q;
+    reg     [        1:0] r1_kind_q;
+    reg                   r1_seed_prev_q;
+    reg     [INDEX_W-1:0] r1_seed_index_q;
+    reg     [        1:0] r1_cur_q;
+    reg     [        1:0] r1_prev_q;
+    reg                   r1_adjacent_q;
+    reg     [        3:0] r1_cand_max_q;
+    reg     [       15:0] r1_seeds_q;
+    reg     [        7:0] r1_time_ok_q;
+    reg     [        1:0] r1_phi_all_q;
+    reg     [        1:0] r1_phi_wrap_q;
+    reg     [   2*16-1:0] r1_phi_lo_q;
+    reg     [   2*16-1:0] r1_phi_hi_q;
+    reg     [ 2*ZB_W-1:0] r1_z_lo_q;
+    reg     [ 2*ZB_W-1:0] r1_z_hi_q;
 
+    wire    [        2:0] seed_time;
     reg     [        7:0] time_ok;
     reg     [        3:0] time_diff;
     integer               k;
 
+    // Time relative to the start of B - 1, in ticks
+    assign seed_time = {state_q == SCAN_CUR, seed_tick_q};
+
     always @(*) begin
         for (k = 0; k < 8; k = k + 1) begin
-            time_diff = (k[2:0] >= r2_time_q) ? {1'b0, k[2:0] - r2_time_q} : {1'b0, r2_time_q - k[2:0]};
-            time_ok[k] = (time_diff <= {2'b00, r2_wt_q});
+            time_diff = (k[2:0] >= seed_time) ? {1'b0, k[2:0] - seed_time} : {1'b0, seed_time - k[2:0]};
+            time_ok[k] = (time_diff <= {2'b00, wt_q});
         end
     end
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            r3_valid_q <= 1'b0;
+            r1_valid_q <= 1'b0;
         end else begin
-            r3_valid_q <= r2_valid_q;
+            r1_valid_q <= issue;
         end
     end
 
     always @(posedge clk) begin
-        if (r2_valid_q) begin
-            r3_kind_q <= r2_kind_q;
-            r3_seed_prev_q <= r2_seed_prev_q;
-            r3_seed_index_q <= r2_seed_index_q;
-            r3_cur_q <= r2_cur_q;
-            r3_prev_q <= r2_prev_q;
-            r3_adjacent_q <= r2_adjacent_q;
-            r3_cand_max_q <= r2_cand_max_q;
-            r3_seeds_q <= r2_seeds_q;
-            r3_time_ok_q <= time_ok;
-            r3_phi_all_q <= {r2_wp_out_q[15], r2_wp_in_q[15]};
-            r3_phi_wrap_q <= {phi_wraps(r2_phi_q, r2_wp_out_q), phi_wraps(r2_phi_q, r2_wp_in_q)};
-            r3_phi_lo_q <= {r2_phi_q - r2_wp_out_q, r2_phi_q - r2_wp_in_q};
-            r3_phi_hi_q <= {r2_phi_q + r2_wp_out_q, r2_phi_q + r2_wp_in_q};
-            r3_z_lo_q <= {
-                z_extend(r2_z_q) - {2'b00, r2_wz_out_q}, z_extend(r2_z_q) - {2'b00, r2_wz_in_q}
+        if (issue) begin
+            r1_kind_q <= issue_kind;
+            r1_seed_prev_q <= (state_q == SCAN_PREV);
+            r1_seed_index_q <= seed_index_q;
+            r1_cur_q <= sq_take ? sq_slot : step_cur_q;
+            r1_prev_q <= sq_take ? sq_prev_slot : step_prev_q;
+            r1_adjacent_q <= sq_take ? sq_adjacent : step_adjacent_q;
+            r1_cand_max_q <= cand_max_q;
+            r1_seeds_q      <= {{(16 - FILL_W) {1'b0}}, seeds_prev_q} + {{(16 - FILL_W) {1'b0}}, seeds_cur_q};
+            r1_time_ok_q <= time_ok;
+            r1_phi_all_q <= {wp_out_q[15], wp_in_q[15]};
+            r1_phi_wrap_q <= {phi_wraps(seed_phi_q, wp_out_q), phi_wraps(seed_phi_q, wp_in_q)};
+            r1_phi_lo_q <= {seed_phi_q - wp_out_q, seed_phi_q - wp_in_q};
+            r1_phi_hi_q <= {seed_phi_q + wp_out_q, seed_phi_q + wp_in_q};
+            r1_z_lo_q <= {
+                z_extend(seed_z_q) - {2'b00, wz_out_q}, z_extend(seed_z_q) - {2'b00, wz_in_q}
             };
-            r3_z_hi_q <= {
-                z_extend(r2_z_q) + {2'b00, r2_wz_out_q}, z_extend(r2_z_q) + {2'b00, r2_wz_in_q}
+            r1_z_hi_q <= {
+                z_extend(seed_z_q) + {2'b00, wz_out_q}, z_extend(seed_z_q) + {2'b00, wz_in_q}
             };
         end
     end
@@ -404,18 +339,18 @@ module ahs_tf_seed_scan #(
     endfunction
 
     // ------------------------------------------------------------------------
-    // Stage 4 : every inner and outer entry of slots B - 1 and B at once
+    // Stage 2 : every inner and outer entry of slots B - 1 and B at once
     // ------------------------------------------------------------------------
-    reg                r4_valid_q;
-    reg  [        1:0] r4_kind_q;
-    reg                r4_seed_prev_q;
-    reg  [INDEX_W-1:0] r4_seed_index_q;
-    reg  [        1:0] r4_cur_q;
-    reg  [        1:0] r4_prev_q;
-    reg  [        3:0] r4_cand_max_q;
-    reg  [       15:0] r4_seeds_q;
-    reg  [    2*H-1:0] r4_inner_q;
-    reg  [    2*H-1:0] r4_outer_q;
+    reg                r2_valid_q;
+    reg  [        1:0] r2_kind_q;
+    reg                r2_seed_prev_q;
+    reg  [INDEX_W-1:0] r2_seed_index_q;
+    reg  [        1:0] r2_cur_q;
+    reg  [        1:0] r2_prev_q;
+    reg  [        3:0] r2_cand_max_q;
+    reg  [       15:0] r2_seeds_q;
+    reg  [    2*H-1:0] r2_inner_q;
+    reg  [    2*H-1:0] r2_outer_q;
 
     wire [    2*H-1:0] match           [0:1];
 
@@ -444,21 +379,21 @@ module ahs_tf_seed_scan #(
                 assign valid_bus = win_out_valid;
             end
 
-            assign phi_all  = r3_phi_all_q[gk];
-            assign phi_wrap = r3_phi_wrap_q[gk];
-            assign phi_lo   = r3_phi_lo_q[16*gk+:16];
-            assign phi_hi   = r3_phi_hi_q[16*gk+:16];
-            assign z_lo     = r3_z_lo_q[ZB_W*gk+:ZB_W];
-            assign z_hi     = r3_z_hi_q[ZB_W*gk+:ZB_W];
+            assign phi_all  = r1_phi_all_q[gk];
+            assign phi_wrap = r1_phi_wrap_q[gk];
+            assign phi_lo   = r1_phi_lo_q[16*gk+:16];
+            assign phi_hi   = r1_phi_hi_q[16*gk+:16];
+            assign z_lo     = r1_z_lo_q[ZB_W*gk+:ZB_W];
+            assign z_hi     = r1_z_hi_q[ZB_W*gk+:ZB_W];
 
             for (gh = 0; gh < 2; gh = gh + 1) begin : g_half
                 wire [1:0] slot;
                 wire       half_open;
                 wire [3:0] time_ok_half;
 
-                assign slot         = (gh == 1) ? r3_cur_q : r3_prev_q;
-                assign half_open    = (gh == 1) || r3_adjacent_q;
-                assign time_ok_half = r3_time_ok_q[4*gh+:4];
+                assign slot         = (gh == 1) ? r1_cur_q : r1_prev_q;
+                assign half_open    = (gh == 1) || r1_adjacent_q;
+                assign time_ok_half = r1_time_ok_q[4*gh+:4];
 
                 for (ge = 0; ge < H; ge = ge + 1) begin : g_entry
                     wire [    15:0] phi;
@@ -527,47 +462,47 @@ module ahs_tf_seed_scan #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            r4_valid_q <= 1'b0;
+            r2_valid_q <= 1'b0;
         end else begin
-            r4_valid_q <= r3_valid_q;
+            r2_valid_q <= r1_valid_q;
         end
     end
 
     always @(posedge clk) begin
-        if (r3_valid_q) begin
-            r4_kind_q       <= r3_kind_q;
-            r4_seed_prev_q  <= r3_seed_prev_q;
-            r4_seed_index_q <= r3_seed_index_q;
-            r4_cur_q        <= r3_cur_q;
-            r4_prev_q       <= r3_prev_q;
-            r4_cand_max_q   <= r3_cand_max_q;
-            r4_seeds_q      <= r3_seeds_q;
-            r4_inner_q      <= match[0];
-            r4_outer_q      <= match[1];
+        if (r1_valid_q) begin
+            r2_kind_q       <= r1_kind_q;
+            r2_seed_prev_q  <= r1_seed_prev_q;
+            r2_seed_index_q <= r1_seed_index_q;
+            r2_cur_q        <= r1_cur_q;
+            r2_prev_q       <= r1_prev_q;
+            r2_cand_max_q   <= r1_cand_max_q;
+            r2_seeds_q      <= r1_seeds_q;
+            r2_inner_q      <= match[0];
+            r2_outer_q      <= match[1];
         end
     end
 
     // ------------------------------------------------------------------------
-    // Stage 5 : exactly-once mask and match counts
+    // Stage 3 : exactly-once mask and match counts
     // ------------------------------------------------------------------------
     // A seed in B - 1 pairs an inner hit of B - 1 only with an outer hit of
     // B. Inner hits of B - 1 that find no such outer hit are removed here, so
     // every inner hit left yields at least one pair in the enumerator.
-    reg                r5_valid_q;
-    reg  [        1:0] r5_kind_q;
-    reg                r5_seed_prev_q;
-    reg  [INDEX_W-1:0] r5_seed_index_q;
-    reg  [        1:0] r5_cur_q;
-    reg  [        1:0] r5_prev_q;
-    reg  [        3:0] r5_cand_max_q;
-    reg  [       15:0] r5_seeds_q;
-    reg  [    2*H-1:0] r5_inner_q;
-    reg  [    2*H-1:0] r5_outer_q;
-    reg  [    2*H-1:0] r5_first_outer_q;
-    reg  [ HALF_W-1:0] r5_inner_prev_q;
-    reg  [ HALF_W-1:0] r5_inner_cur_q;
-    reg  [ HALF_W-1:0] r5_outer_prev_q;
-    reg  [ HALF_W-1:0] r5_outer_cur_q;
+    reg                r3_valid_q;
+    reg  [        1:0] r3_kind_q;
+    reg                r3_seed_prev_q;
+    reg  [INDEX_W-1:0] r3_seed_index_q;
+    reg  [        1:0] r3_cur_q;
+    reg  [        1:0] r3_prev_q;
+    reg  [        3:0] r3_cand_max_q;
+    reg  [       15:0] r3_seeds_q;
+    reg  [    2*H-1:0] r3_inner_q;
+    reg  [    2*H-1:0] r3_outer_q;
+    reg  [    2*H-1:0] r3_first_outer_q;
+    reg  [ HALF_W-1:0] r3_inner_prev_q;
+    reg  [ HALF_W-1:0] r3_inner_cur_q;
+    reg  [ HALF_W-1:0] r3_outer_prev_q;
+    reg  [ HALF_W-1:0] r3_outer_cur_q;
 
     wire [    2*H-1:0] cur_half;
     wire [    2*H-1:0] inner_kept;
@@ -578,8 +513,8 @@ module ahs_tf_seed_scan #(
     wire [ HALF_W-1:0] outer_cur_count;
 
     assign cur_half = {{H{1'b1}}, {H{1'b0}}};
-    assign inner_kept  = (r4_seed_prev_q && !(|r4_outer_q[2*H-1:H])) ? (r4_inner_q & cur_half) : r4_inner_q;
-    assign first_outer = (r4_seed_prev_q && (|inner_kept[H-1:0])) ? (r4_outer_q & cur_half) : r4_outer_q;
+    assign inner_kept  = (r2_seed_prev_q && !(|r2_outer_q[2*H-1:H])) ? (r2_inner_q & cur_half) : r2_inner_q;
+    assign first_outer = (r2_seed_prev_q && (|inner_kept[H-1:0])) ? (r2_outer_q & cur_half) : r2_outer_q;
 
     ahs_tf_popcount #(
         .N(H)
@@ -598,90 +533,90 @@ module ahs_tf_seed_scan #(
     ahs_tf_popcount #(
         .N(H)
     ) u_count_outer_prev (
-        .bits (r4_outer_q[H-1:0]),
+        .bits (r2_outer_q[H-1:0]),
         .count(outer_prev_count)
     );
 
     ahs_tf_popcount #(
         .N(H)
     ) u_count_outer_cur (
-        .bits (r4_outer_q[2*H-1:H]),
+        .bits (r2_outer_q[2*H-1:H]),
         .count(outer_cur_count)
     );
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            r5_valid_q <= 1'b0;
+            r3_valid_q <= 1'b0;
         end else begin
-            r5_valid_q <= r4_valid_q;
+            r3_valid_q <= r2_valid_q;
         end
     end
 
     always @(posedge clk) begin
-        if (r4_valid_q) begin
-            r5_kind_q        <= r4_kind_q;
-            r5_seed_prev_q   <= r4_seed_prev_q;
-            r5_seed_index_q  <= r4_seed_index_q;
-            r5_cur_q         <= r4_cur_q;
-            r5_prev_q        <= r4_prev_q;
-            r5_cand_max_q    <= r4_cand_max_q;
-            r5_seeds_q       <= r4_seeds_q;
-            r5_inner_q       <= inner_kept;
-            r5_outer_q       <= r4_outer_q;
-            r5_first_outer_q <= first_outer;
-            r5_inner_prev_q  <= inner_prev_count;
-            r5_inner_cur_q   <= inner_cur_count;
-            r5_outer_prev_q  <= outer_prev_count;
-            r5_outer_cur_q   <= outer_cur_count;
+        if (r2_valid_q) begin
+            r3_kind_q        <= r2_kind_q;
+            r3_seed_prev_q   <= r2_seed_prev_q;
+            r3_seed_index_q  <= r2_seed_index_q;
+            r3_cur_q         <= r2_cur_q;
+            r3_prev_q        <= r2_prev_q;
+            r3_cand_max_q    <= r2_cand_max_q;
+            r3_seeds_q       <= r2_seeds_q;
+            r3_inner_q       <= inner_kept;
+            r3_outer_q       <= r2_outer_q;
+            r3_first_outer_q <= first_outer;
+            r3_inner_prev_q  <= inner_prev_count;
+            r3_inner_cur_q   <= inner_cur_count;
+            r3_outer_prev_q  <= outer_prev_count;
+            r3_outer_cur_q   <= outer_cur_count;
         end
     end
 
     // ------------------------------------------------------------------------
-    // Stage 6 : pairs of the seed
+    // Stage 4 : pairs of the seed
     // ------------------------------------------------------------------------
-    reg                r6_valid_q;
-    reg  [        1:0] r6_kind_q;
-    reg                r6_seed_prev_q;
-    reg  [INDEX_W-1:0] r6_seed_index_q;
-    reg  [        1:0] r6_cur_q;
-    reg  [        1:0] r6_prev_q;
-    reg  [        3:0] r6_cand_max_q;
-    reg  [       15:0] r6_seeds_q;
-    reg  [    2*H-1:0] r6_inner_q;
-    reg  [    2*H-1:0] r6_outer_q;
-    reg  [    2*H-1:0] r6_first_outer_q;
-    reg  [ PAIR_W-1:0] r6_pairs_q;
+    reg                r4_valid_q;
+    reg  [        1:0] r4_kind_q;
+    reg                r4_seed_prev_q;
+    reg  [INDEX_W-1:0] r4_seed_index_q;
+    reg  [        1:0] r4_cur_q;
+    reg  [        1:0] r4_prev_q;
+    reg  [        3:0] r4_cand_max_q;
+    reg  [       15:0] r4_seeds_q;
+    reg  [    2*H-1:0] r4_inner_q;
+    reg  [    2*H-1:0] r4_outer_q;
+    reg  [    2*H-1:0] r4_first_outer_q;
+    reg  [ PAIR_W-1:0] r4_pairs_q;
 
     wire [ SIDE_W-1:0] outer_all;
     wire [ SIDE_W-1:0] outer_for_prev;
     wire [ PAIR_W-1:0] pairs;
 
-    assign outer_all = {1'b0, r5_outer_prev_q} + {1'b0, r5_outer_cur_q};
-    assign outer_for_prev = r5_seed_prev_q ? {1'b0, r5_outer_cur_q} : outer_all;
-    assign pairs = ({{(PAIR_W - HALF_W) {1'b0}}, r5_inner_cur_q} * {{(PAIR_W - SIDE_W) {1'b0}}, outer_all})
-        + ({{(PAIR_W - HALF_W) {1'b0}}, r5_inner_prev_q} * {{(PAIR_W - SIDE_W) {1'b0}}, outer_for_prev});
+    assign outer_all = {1'b0, r3_outer_prev_q} + {1'b0, r3_outer_cur_q};
+    assign outer_for_prev = r3_seed_prev_q ? {1'b0, r3_outer_cur_q} : outer_all;
+    assign pairs = ({{(PAIR_W - HALF_W) {1'b0}}, r3_inner_cur_q} * {{(PAIR_W - SIDE_W) {1'b0}}, outer_all})
+        + ({{(PAIR_W - HALF_W) {1'b0}}, r3_inner_prev_q} * {{(PAIR_W - SIDE_W) {1'b0}}, outer_for_prev});
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            r6_valid_q <= 1'b0;
+            r4_valid_q <= 1'b0;
         end else begin
-            r6_valid_q <= r5_valid_q;
+            r4_valid_q <= r3_valid_q;
         end
     end
 
     always @(posedge clk) begin
-        if (r5_valid_q) begin
-            r6_kind_q        <= r5_kind_q;
-            r6_seed_prev_q   <= r5_seed_prev_q;
-            r6_seed_index_q  <= r5_seed_index_q;
-            r6_cur_q         <= r5_cur_q;
-            r6_prev_q        <= r5_prev_q;
-            r6_cand_max_q    <= r5_cand_max_q;
-            r6_seeds_q       <= r5_seeds_q;
-            r6_inner_q       <= r5_inner_q;
-            r6_outer_q       <= r5_outer_q;
-            r6_first_outer_q <= r5_first_outer_q;
-            r6_pairs_q       <= pairs;
+        if (r3_valid_q) begin
+            r4_kind_q        <= r3_kind_q;
+            r4_seed_prev_q   <= r3_seed_prev_q;
+            r4_seed_index_q  <= r3_seed_index_q;
+            r4_cur_q         <= r3_cur_q;
+            r4_prev_q        <= r3_prev_q;
+            r4_cand_max_q    <= r3_cand_max_q;
+            r4_seeds_q       <= r3_seeds_q;
+            r4_inner_q       <= r3_inner_q;
+            r4_outer_q       <= r3_outer_q;
+            r4_first_outer_q <= r3_first_outer_q;
+            r4_pairs_q       <= pairs;
         end
     end
 
@@ -701,33 +636,43 @@ module ahs_tf_seed_scan #(
     wire [  REC_W-1:0] push_record;
     wire [  REC_W-1:0] head_record;
 
-    assign cand_limit = {{(PAIR_W - 4) {1'b0}}, r6_cand_max_q};
-    assign capped = (r6_pairs_q > cand_limit);
-    assign issue_count = capped ? r6_cand_max_q : r6_pairs_q[3:0];
-    assign cap_drops = capped ? r6_pairs_q - cand_limit : {PAIR_W{1'b0}};
-    assign push        = r6_valid_q && ((r6_kind_q != AHS_TF_KIND_TRACK) || (r6_pairs_q != {PAIR_W{1'b0}}));
-    assign drop = r6_valid_q && !push;
+    assign cand_limit = {{(PAIR_W - 4) {1'b0}}, r4_cand_max_q};
+    assign capped = (r4_pairs_q > cand_limit);
+    assign issue_count = capped ? r4_cand_max_q : r4_pairs_q[3:0];
+    assign cap_drops = capped ? r4_pairs_q - cand_limit : {PAIR_W{1'b0}};
+    assign push        = r4_valid_q && ((r4_kind_q != AHS_TF_KIND_TRACK) || (r4_pairs_q != {PAIR_W{1'b0}}));
+    assign drop = r4_valid_q && !push;
 
     assign push_record = {
-        r6_kind_q,
-        r6_cur_q,
-        r6_prev_q,
-        r6_seed_prev_q,
-        r6_seed_index_q,
-        r6_inner_q,
-        r6_outer_q,
-        r6_first_outer_q,
+        r4_kind_q,
+        r4_cur_q,
+        r4_prev_q,
+        r4_seed_prev_q,
+        r4_seed_index_q,
+        r4_inner_q,
+        r4_outer_q,
+        r4_first_outer_q,
         issue_count,
         {{(16 - PAIR_W) {1'b0}}, cap_drops},
-        r6_seeds_q
+        r4_seeds_q
     };
+
+    // A record that finds the FIFO empty goes straight to the enumerator
+    wire fifo_empty;
+    wire fifo_write;
+    wire fifo_read;
+
+    assign fifo_empty = (fifo_used_q == {(FIFO_AW + 1) {1'b0}});
+    assign bypass     = push && fifo_empty && sr_pop;
+    assign fifo_write = push && !bypass;
+    assign fifo_read  = sr_pop && !fifo_empty;
 
     ahs_dc_ram #(
         .DEPTH(FIFO_DEPTH),
         .WIDTH(REC_W)
     ) u_records (
         .wr_clk (clk),
-        .wr_en  (push),
+        .wr_en  (fifo_write),
         .wr_addr(fifo_wr_q),
         .wr_data(push_record),
         .rd_addr(fifo_rd_q),
@@ -740,19 +685,19 @@ module ahs_tf_seed_scan #(
             fifo_rd_q   <= {FIFO_AW{1'b0}};
             fifo_used_q <= {(FIFO_AW + 1) {1'b0}};
         end else begin
-            if (push) begin
+            if (fifo_write) begin
                 fifo_wr_q <= fifo_wr_q + 1'b1;
             end
-            if (sr_pop) begin
+            if (fifo_read) begin
                 fifo_rd_q <= fifo_rd_q + 1'b1;
             end
-            fifo_used_q <= fifo_used_q + {{FIFO_AW{1'b0}}, push} - {{FIFO_AW{1'b0}}, sr_pop};
+            fifo_used_q <= fifo_used_q + {{FIFO_AW{1'b0}}, fifo_write} - {{FIFO_AW{1'b0}}, fifo_read};
         end
     end
 
-    assign sr_valid = (fifo_used_q != {(FIFO_AW + 1) {1'b0}});
+    assign sr_valid = !fifo_empty || push;
     assign {sr_kind, sr_cur_slot, sr_prev_slot, sr_seed_prev, sr_seed_index, sr_inner, sr_outer, sr_first_outer,
-            sr_count, sr_cap, sr_seeds} = head_record;
+            sr_count, sr_cap, sr_seeds} = fifo_empty ? push_record : head_record;
 
     assign scan_idle = (state_q == SCAN_IDLE) && (reserved_q == {RESERVE_W{1'b0}});
 

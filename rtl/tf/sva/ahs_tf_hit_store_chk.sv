@@ -36,6 +36,8 @@ module ahs_tf_hit_store_chk #(
     localparam [2:0] SLOT_ACTIVE   = 3'd3;
     localparam [2:0] SLOT_DONE     = 3'd4;
     localparam       SLOTS         = 3;
+    localparam integer H_I         = H;
+    localparam [6:0] TAKEN_MAX     = H_I[6:0];
     // verilog_format: on
 
     // ------------------------------------------------------------------------
@@ -154,7 +156,7 @@ module ahs_tf_hit_store_chk #(
 
     a_taken_bound :
     assert property (@(posedge clk) disable iff (!checking)
-        st_commit |-> taken_in <= H && taken_mid <= H && taken_out <= H);
+        st_commit |-> taken_in <= TAKEN_MAX && taken_mid <= TAKEN_MAX && taken_out <= TAKEN_MAX);
 
     // ------------------------------------------------------------------------
     // Slot ownership

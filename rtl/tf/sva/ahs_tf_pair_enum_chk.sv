@@ -23,13 +23,13 @@ module ahs_tf_pair_enum_chk #(
     input wire                       load,
     input wire [$clog2(OUT_DEPTH):0] credit,
     input wire                       seed_prev,
-    input wire [            2*H-1:0] inner_first,
-    input wire [            2*H-1:0] outer_first,
+    input wire                       inner_found,
+    input wire                       outer_found,
     input wire [        $clog2(H):0] inner_number,
     input wire [        $clog2(H):0] outer_number,
     input wire                       e1_valid,
-    input wire [                1:0] e1_kind,
-    input wire [                1:0] e1_step_slot
+    input wire [                1:0] cur_kind,
+    input wire [                1:0] cur_slot
 );
 
     // verilog_format: off
@@ -72,8 +72,8 @@ module ahs_tf_pair_enum_chk #(
     // Items seen by the fit, the slot of the open step and the last pair of
     // the current seed
     reg                   in_step_q;
-    reg                   e1_in_step_q;
-    reg  [           1:0] e1_slot_q;
+    reg                   issue_in_step_q;
+    reg  [           1:0] issue_slot_q;
     reg                   pair_seen_q;
     reg  [2*NUMBER_W-1:0] last_pair_q;
 
@@ -82,8 +82,8 @@ module ahs_tf_pair_enum_chk #(
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             in_step_q    <= 1'b0;
-            e1_in_step_q <= 1'b0;
-            e1_slot_q    <= 2'd0;
+            issue_in_step_q <= 1'b0;
+            issue_slot_q    <= 2'd0;
             pair_seen_q  <= 1'b0;
             last_pair_q  <= {2 * NUMBER_W{1'b0}};
         end else begin
@@ -93,11 +93,11 @@ module ahs_tf_pair_enum_chk #(
                 in_step_q <= 1'b0;
             end
 
-            if (e1_valid && (e1_kind == KIND_HEADER)) begin
-                e1_in_step_q <= 1'b1;
-                e1_slot_q    <= e1_step_slot;
-            end else if (e1_valid && (e1_kind == KIND_TRAILER)) begin
-                e1_in_step_q <= 1'b0;
+            if (fire && (cur_kind == KIND_HEADER)) begin
+                issue_in_step_q <= 1'b1;
+                issue_slot_q    <= cur_slot;
+            end else if (fire && (cur_kind == KIND_TRAILER)) begin
+                issue_in_step_q <= 1'b0;
             end
 
             if (load) begin
@@ -138,7 +138,11 @@ module ahs_tf_pair_enum_chk #(
     assert property (@(posedge clk) disable iff (!checking) fi_valid |-> fi_kind != 2'd3);
 
     a_step_ends_own_slot :
-    assert property (@(posedge clk) disable iff (!checking) sd_valid |-> e1_in_step_q && sd_slot == e1_slot_q);
+    assert property (@(posedge clk) disable iff (!checking) sd_valid |-> issue_in_step_q && sd_slot == issue_slot_q);
+
+    // The step ends when its trailer issues, after every candidate of it
+    a_step_ends_at_trailer :
+    assert property (@(posedge clk) disable iff (!checking) sd_valid |-> fire && cur_kind == KIND_TRAILER);
 
     a_record_kind_known :
     assert property (@(posedge clk) disable iff (!checking) load |-> sr_valid && sr_kind != 2'd3);
@@ -151,7 +155,7 @@ module ahs_tf_pair_enum_chk #(
     // ------------------------------------------------------------------------
     a_pair_exists :
     assert property (@(posedge clk) disable iff (!checking)
-        fire_pair |-> inner_first != {2 * H{1'b0}} && outer_first != {2 * H{1'b0}});
+        fire_pair |-> inner_found && outer_found);
 
     a_pair_order :
     assert property (@(posedge clk) disable iff (!checking) fire_pair && pair_seen_q |-> pair > last_pair_q);
@@ -191,11 +195,11 @@ bind ahs_tf_pair_enum ahs_tf_pair_enum_chk #(
     .load        (load),
     .credit      (credit_q),
     .seed_prev   (seed_prev_q),
-    .inner_first (inner_first),
-    .outer_first (outer_first),
+    .inner_found (|inner_bit),
+    .outer_found (|outer_bit),
     .inner_number(inner_number),
     .outer_number(outer_number),
     .e1_valid    (e1_valid_q),
-    .e1_kind     (e1_kind_q),
-    .e1_step_slot(e1_step_slot_q)
+    .cur_kind    (cur_kind_q),
+    .cur_slot    (cur_slot_q)
 );
