@@ -14,6 +14,10 @@ plan before the RTL was written, or is marked otherwise. R-20 and R-21 were
 found in the RTL, R-21 by the crossing proof, and changed the architecture
 after it was written. R-22 to R-25 come from a review of that change.
 
+The plan of the track finder was reviewed in the same way, by a reviewer
+who was given the requirements, the sorter's output format and that plan.
+Its findings are TF-01 to TF-05 in section 3.
+
 2 Findings
 ==========
 
@@ -250,3 +254,62 @@ testbenches.
      - A barrier that meets a link-domain reset finishes its flush, and for
        a TS_RESET its epoch step, but releases no markers.
      - reset_link_barrier, a_cancel_no_release, a_reset_leave
+
+3 Track Finder Findings
+=======================
+
+The findings on the track finder's plan are listed below. Test names are
+those of ``make tf-test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TF-01
+     - Under output backpressure the credits reach zero and empty slices
+       keep arriving. Their steps would need neither a credit nor a slot,
+       so their header and trailer beats would overflow the full output
+       FIFO.
+     - high
+     - Header and trailer markers take a credit like a candidate, and every
+       slice takes a slot at its header, empty or not.
+     - backpressure (output held 2,500 clocks while empty and full slices
+       arrive), FIFO and credit assertions of the output and enumerator
+       checkers
+   * - TF-02
+     - After an epoch change, a skip or a discarded slice, the slot of the
+       last step before it waits for an adjacent step that never comes. A
+       second such event leaks another slot and the input hangs.
+     - high
+     - When the next step is not adjacent, the previous step's slot is
+       released as soon as that step has finished.
+     - epoch (epoch changes, skips and discards in a row), slot-free-at-idle
+       assertion of the store checker
+   * - TF-03
+     - ENABLE is cleared and a geometry entry written while hits of the
+       slice in flight still pass the geometry lanes, so one slice mixes
+       two tables and the next step combines it with old-table hits.
+     - medium
+     - Geometry writes are taken only while the block is idle, else
+       PSLVERR. The first step after ENABLE is set again is not adjacent.
+     - enable (write during the drain after a disable answers PSLVERR, a
+       write while idle takes effect, no step combined across the enable)
+   * - TF-04
+     - At the nominal load a 10-hit slice sent on consecutive clocks takes
+       seven clocks through a two-hit unpacker, so the input would be held
+       off about 24 % of the time against the 5 % target.
+     - medium
+     - An input FIFO of eight beats ahead of the unpacker.
+     - rate (hold-off fraction reported against 5 %)
+   * - TF-05
+     - A lost trailer makes the receiver skip to the next tlast, which is the
+       trailer of the next, well-formed slice, so one error costs two
+       slices.
+     - low
+     - A header beat always ends a skip and starts a new slice.
+     - format (missing trailer, the following slice's tracks all found)
