@@ -144,6 +144,13 @@ package ahs_tf_model_pkg;
     return v;
   endfunction
 
+  // Full 32-bit signed range; kappa alone stops at -(2^31 - 1)
+  function automatic longint clamp_s32(input longint v);
+    if (v > 64'sd2147483647) return 64'sd2147483647;
+    if (v < -64'sd2147483648) return -64'sd2147483648;
+    return v;
+  endfunction
+
   function automatic longint wrap_s16(input longint v);
     bit [15:0] w;
     w = v[15:0];
@@ -291,8 +298,8 @@ package ahs_tf_model_pkg;
       r    = (64'sd1 << 34) - (d >> 5) * g0;
       g    = asr(g0 * asr(r, 16), 16);
       prod = dzca * g;
-      if (p <= 19) f.tanl = sat_s32(asr(prod, 19 - p));
-      else f.tanl = sat_s32(prod <<< (p - 19));
+      if (p <= 19) f.tanl = clamp_s32(asr(prod, 19 - p));
+      else f.tanl = clamp_s32(prod <<< (p - 19));
       frac = (((lenu << p) >> 5) * g) >> 18;
       f.dz = longint'($signed(32'((dzba <<< 8) - asr(dzca * frac, 8))));
       return f;

@@ -142,6 +142,7 @@ module tb_tf_top;
   int           version_used;
   bit           ctrl_enable;
   bit           counters_quiet = 1'b1;
+  bit           sync_watch;
 
   // ==========================================================================
   // Input monitor
@@ -158,12 +159,18 @@ module tb_tf_top;
     if (!ctrl_enable) model.enable_break = 1'b1;
   end
 
-  // No port takes or offers a transfer while the reset pin is low
+  // No port takes or offers a transfer while the reset pin is low, nor at the
+  // first two edges after it rises, which the synchronizer still holds
+  int since_rise;
+
   always @(posedge clk) begin
-    if (rst_n === 1'b0) begin
-      check(s_axis_tready !== 1'b1, "s_axis_tready high while the reset pin is low");
-      check(apb_pready !== 1'b1, "apb_pready high while the reset pin is low");
+    since_rise = (rst_n === 1'b1) ? since_rise + 1 : 0;
+    if (rst_n === 1'b0 || (since_rise > 0 && since_rise <= 2 && sync_watch)) begin
+      check(s_axis_tready !== 1'b1, $sformatf("s_axis_tready high in reset (%0d edges after the pin)", since_rise));
+      check(apb_pready !== 1'b1, $sformatf("apb_pready high in reset (%0d edges after the pin)", since_rise));
+      check(m_axis_tvalid !== 1'b1, $sformatf("m_axis_tvalid high in reset (%0d edges after the pin)", since_rise));
     end
+    if (rst_n === 1'b0) sync_watch = 1'b1;
   end
 
   // ==========================================================================

@@ -399,6 +399,7 @@ task automatic test_enable();
   set_enable(1'b0);
   reg_read(R_STATUS, status);
   check(status[0] == 1'b0, $sformatf("STATUS not idle with a slice in flight (0x%08x)", status));
+  check(status[1] == 1'b0, $sformatf("STATUS input not held with a slice in flight (0x%08x)", status));
   old = model.geom[4][7];
   reg_write(R_GEOM + 12'(32 * 4 + 28), 32'h1234_5678, 1);
   reg_expect(R_GEOM + 12'(32 * 4 + 28), old, '1, "geometry unchanged by a refused write");
