@@ -6,7 +6,7 @@
 // ============================================================================
 // Helpers for directed hits
 // ============================================================================
-// A track in the acceptance that the model fits within the reset cuts
+// A track in the acceptance whose hits pass the reset windows and cuts
 function automatic tf_track_t good_track(input real phi_lo = -60.0, input real phi_hi = 60.0);
   tf_track_t t;
   tf_hit_t   h[3];
@@ -23,7 +23,10 @@ function automatic tf_track_t good_track(input real phi_lo = -60.0, input real p
     if (!t.accepted) continue;
     for (int l = 0; l < 3; l++) h[l] = tf_calc::hit_place(model.geom, LINKS, hit_word(t.link[l], t.col[l], t.row[l], 0));
     f = tf_calc::fit(h[0], h[1], h[2]);
-    if (abs64(f.kappa) <= st.kappa_max && abs64(f.dz) <= st.dz_max) break;
+    if (abs64(f.kappa) <= st.kappa_max && abs64(f.dz) <= st.dz_max &&
+        tf_calc::in_window(h[0], h[1], st.wp_in, st.wz_in, st.wt) &&
+        tf_calc::in_window(h[2], h[1], st.wp_out, st.wz_out, st.wt))
+      break;
     if (tries > 100000) break;
   end
   return t;
@@ -260,7 +263,6 @@ task automatic test_format();
   start();
   st = stream_default();
   st.buckets = 2;
-  st.noise   = 2.0;
   st.good    = 1'b1;
   for (int round = 0; round < 2; round++) begin
     for (int kind = 1; kind < MAL_KINDS; kind++) begin
