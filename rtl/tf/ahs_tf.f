@@ -8,6 +8,7 @@ rtl/tf/ahs_tf_popcount.v
 rtl/tf/ahs_tf_seed_scan.v
 rtl/tf/ahs_tf_pair_enum.v
 rtl/tf/ahs_tf_fit_rom.v
+rtl/tf/ahs_tf_add.v
 rtl/tf/ahs_tf_mul.v
 rtl/tf/ahs_tf_delay.v
 rtl/tf/ahs_tf_rsqrt.v

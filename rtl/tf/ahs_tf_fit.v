@@ -50,24 +50,30 @@ module ahs_tf_fit (
     localparam P_W      = 5;
     localparam NUM_W    = 18;
     localparam FRAC_W   = 17;
+    localparam DZ_P_W   = 35;
     localparam FIT_W    = AHS_TF_FIT_W;
     localparam CNT_W    = AHS_TF_CNT_W;
     localparam STEP_W   = AHS_TF_STEP_W;
     localparam TRACK_W  = 3 * AHS_TF_WORD_W + 3;
 
-    // stage at which each result is registered; fi_* is taken at stage 1
-    localparam STAGE_DIFF  = 2;
-    localparam STAGE_N     = 4;
-    localparam STAGE_Y     = STAGE_N + 6;
-    localparam STAGE_LEN   = STAGE_N + 8;
-    localparam STAGE_H     = STAGE_Y + 2;
-    localparam STAGE_SIN   = STAGE_H + 2;
-    localparam STAGE_KAPPA = STAGE_SIN + 2;
-    localparam STAGE_SUM   = STAGE_LEN + 1;
-    localparam STAGE_G     = STAGE_SUM + 5;
-    localparam STAGE_TANL  = STAGE_G + 2;
-    localparam STAGE_DZ    = STAGE_TANL + 2;
-    localparam STAGE_CUT   = STAGE_DZ + 1;
+    // stage at which each result is registered; fi_* is taken at stage 1,
+    // and a product is ready two stages after its operands
+    localparam STAGE_DIFF   = 2;
+    localparam STAGE_SQUARE = STAGE_DIFF + 2;
+    localparam STAGE_N      = STAGE_SQUARE + 1;
+    localparam STAGE_Y      = STAGE_N + 7;
+    localparam STAGE_LEN    = STAGE_N + 10;
+    localparam STAGE_UNIT   = STAGE_Y + 2;
+    localparam STAGE_H      = STAGE_UNIT + 1;
+    localparam STAGE_CROSS  = STAGE_H + 2;
+    localparam STAGE_SIN    = STAGE_CROSS + 1;
+    localparam STAGE_KAPPA  = STAGE_SIN + 3;
+    localparam STAGE_SUM    = STAGE_LEN + 1;
+    localparam STAGE_G      = STAGE_SUM + 5;
+    localparam STAGE_FRAC   = STAGE_G + 2;
+    localparam STAGE_TANL   = STAGE_FRAC + 1;
+    localparam STAGE_DZ     = STAGE_FRAC + 2;
+    localparam STAGE_CUT    = STAGE_DZ + 1;
 
     localparam [31:0] FIT_MAX = 32'h7FFF_FFFF;
     localparam [31:0] FIT_MIN = 32'h8000_0001;
@@ -188,18 +194,19 @@ module ahs_tf_fit (
     end
 
     // ------------------------------------------------------------------------
-    // Stages 3 and 4: squared lengths
+    // Stages 3 to 5: squared lengths
     // ------------------------------------------------------------------------
     // A difference is at most 2^16 - 1 in size, so each square fits 32 bits.
     // A zero length is flagged from the vector and replaced by 1.
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [2*DIFF_W-1:0] square_s3[0:5];
+    wire [2*DIFF_W-1:0] square_s4[0:5];
     /* verilator lint_on UNUSEDSIGNAL */
     wire [  DIFF_W-1:0] square_in[0:5];
     reg  [         2:0] zero_s3;
-    reg  [     N_W-1:0] n_u_s4;
-    reg  [     N_W-1:0] n_v_s4;
-    reg  [     N_W-1:0] n_w_s4;
+    reg  [         2:0] zero_s4;
+    reg  [     N_W-1:0] n_u_s5;
+    reg  [     N_W-1:0] n_v_s5;
+    reg  [     N_W-1:0] n_w_s5;
 
     assign square_in[0] = ux_s2;
     assign square_in[1] = uy_s2;
@@ -221,7 +228,8 @@ module ahs_tf_fit (
                 .clk  (clk),
                 .mul_a(square_in[term]),
                 .mul_b(square_in[term]),
-                .mul_p(square_s3[term])
+                .mul_c({(2 * DIFF_W) {1'b0}}),
+                .mul_p(square_s4[term])
             );
         end
     endgenerate
@@ -230,15 +238,30 @@ module ahs_tf_fit (
         zero_s3[0] <= (ux_s2 == {DIFF_W{1'b0}}) && (uy_s2 == {DIFF_W{1'b0}});
         zero_s3[1] <= (vx_s2 == {DIFF_W{1'b0}}) && (vy_s2 == {DIFF_W{1'b0}});
         zero_s3[2] <= (wx_s2 == {DIFF_W{1'b0}}) && (wy_s2 == {DIFF_W{1'b0}});
+        zero_s4    <= zero_s3;
     end
 
+    // A zero length is the only case with both squares zero, so the flag
+    // enters as the carry in.
+    wire [N_W-1:0] n_sum[0:2];
+
+    generate
+        for (term = 0; term < 3; term = term + 1) begin : g_length
+            ahs_tf_add #(
+                .WIDTH(N_W)
+            ) u_add_length (
+                .add_a  ({2'b00, square_s4[2*term][SQUARE_W-1:0]}),
+                .add_b  ({2'b00, square_s4[2*term+1][SQUARE_W-1:0]}),
+                .add_cin(zero_s4[term]),
+                .add_sum(n_sum[term])
+            );
+        end
+    endgenerate
+
     always @(posedge clk) begin
-        n_u_s4 <= ({2'b00, square_s3[0][SQUARE_W-1:0]} + {2'b00, square_s3[1][SQUARE_W-1:0]})
-            | {{(N_W - 1) {1'b0}}, zero_s3[0]};
-        n_v_s4 <= ({2'b00, square_s3[2][SQUARE_W-1:0]} + {2'b00, square_s3[3][SQUARE_W-1:0]})
-            | {{(N_W - 1) {1'b0}}, zero_s3[1]};
-        n_w_s4 <= ({2'b00, square_s3[4][SQUARE_W-1:0]} + {2'b00, square_s3[5][SQUARE_W-1:0]})
-            | {{(N_W - 1) {1'b0}}, zero_s3[2]};
+        n_u_s5 <= n_sum[0];
+        n_v_s5 <= n_sum[1];
+        n_w_s5 <= n_sum[2];
     end
 
     // ------------------------------------------------------------------------
@@ -258,7 +281,7 @@ module ahs_tf_fit (
 
     ahs_tf_rsqrt u_rsqrt_u (
         .clk      (clk),
-        .rsqrt_n  (n_u_s4),
+        .rsqrt_n  (n_u_s5),
         .rsqrt_y  (y_u),
         .rsqrt_e  (e_u),
         .rsqrt_len(len_u)
@@ -266,7 +289,7 @@ module ahs_tf_fit (
 
     ahs_tf_rsqrt u_rsqrt_v (
         .clk      (clk),
-        .rsqrt_n  (n_v_s4),
+        .rsqrt_n  (n_v_s5),
         .rsqrt_y  (y_v),
         .rsqrt_e  (e_v),
         .rsqrt_len(len_v)
@@ -274,7 +297,7 @@ module ahs_tf_fit (
 
     ahs_tf_rsqrt u_rsqrt_w (
         .clk      (clk),
-        .rsqrt_n  (n_w_s4),
+        .rsqrt_n  (n_w_s5),
         .rsqrt_y  (y_w),
         .rsqrt_e  (e_w),
         .rsqrt_len(len_w)
@@ -283,18 +306,16 @@ module ahs_tf_fit (
     // ------------------------------------------------------------------------
     // Curvature: unit chord vectors
     // ------------------------------------------------------------------------
-    wire [  4*DIFF_W-1:0] chord_at_y;
-    wire [     2*E_W-1:0] e_uv_h;
+    wire [  4*DIFF_W-1:0] chord_y;
+    wire [     2*E_W-1:0] e_uv_unit;
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [DIFF_W+Y_W-1:0] unit_p_s11  [0:3];
+    wire [DIFF_W+Y_W-1:0] unit_p_s14  [0:3];
+    wire [DIFF_W+Y_W-1:0] unit_shifted[0:3];
     /* verilator lint_on UNUSEDSIGNAL */
     wire [    DIFF_W-1:0] unit_in     [0:3];
     wire [       Y_W-1:0] unit_y      [0:3];
     wire [       E_W-1:0] unit_e      [0:3];
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [DIFF_W+Y_W-1:0] unit_shifted[0:3];
-    /* verilator lint_on UNUSEDSIGNAL */
-    reg  [       H_W-1:0] unit_s12    [0:3];
+    reg  [       H_W-1:0] unit_s15    [0:3];
 
     ahs_tf_delay #(
         .WIDTH (4 * DIFF_W),
@@ -302,30 +323,30 @@ module ahs_tf_fit (
     ) u_delay_chords (
         .clk      (clk),
         .delay_in ({vy_s2, vx_s2, uy_s2, ux_s2}),
-        .delay_out(chord_at_y)
+        .delay_out(chord_y)
     );
 
     ahs_tf_delay #(
         .WIDTH (2 * E_W),
-        .STAGES(1)
+        .STAGES(STAGE_UNIT - STAGE_Y)
     ) u_delay_e_uv (
         .clk      (clk),
         .delay_in ({e_v, e_u}),
-        .delay_out(e_uv_h)
+        .delay_out(e_uv_unit)
     );
 
-    assign unit_in[0] = chord_at_y[0+:DIFF_W];
-    assign unit_in[1] = chord_at_y[DIFF_W+:DIFF_W];
-    assign unit_in[2] = chord_at_y[2*DIFF_W+:DIFF_W];
-    assign unit_in[3] = chord_at_y[3*DIFF_W+:DIFF_W];
+    assign unit_in[0] = chord_y[0+:DIFF_W];
+    assign unit_in[1] = chord_y[DIFF_W+:DIFF_W];
+    assign unit_in[2] = chord_y[2*DIFF_W+:DIFF_W];
+    assign unit_in[3] = chord_y[3*DIFF_W+:DIFF_W];
     assign unit_y[0]  = y_u;
     assign unit_y[1]  = y_u;
     assign unit_y[2]  = y_v;
     assign unit_y[3]  = y_v;
-    assign unit_e[0]  = e_uv_h[0+:E_W];
-    assign unit_e[1]  = e_uv_h[0+:E_W];
-    assign unit_e[2]  = e_uv_h[E_W+:E_W];
-    assign unit_e[3]  = e_uv_h[E_W+:E_W];
+    assign unit_e[0]  = e_uv_unit[0+:E_W];
+    assign unit_e[1]  = e_uv_unit[0+:E_W];
+    assign unit_e[2]  = e_uv_unit[E_W+:E_W];
+    assign unit_e[3]  = e_uv_unit[E_W+:E_W];
 
     // hux = (ux yu) >> (17 - eu), and likewise for uy, vx and vy; each lies
     // within 2^16 (1 + 2^-14) in size.
@@ -340,13 +361,14 @@ module ahs_tf_fit (
                 .clk  (clk),
                 .mul_a(unit_in[term]),
                 .mul_b(unit_y[term]),
-                .mul_p(unit_p_s11[term])
+                .mul_c({(DIFF_W + Y_W) {1'b0}}),
+                .mul_p(unit_p_s14[term])
             );
 
-            assign unit_shifted[term] = $signed(unit_p_s11[term]) >>> (5'd17 - unit_e[term]);
+            assign unit_shifted[term] = $signed(unit_p_s14[term]) >>> (5'd17 - unit_e[term]);
 
             always @(posedge clk) begin
-                unit_s12[term] <= unit_shifted[term][H_W-1:0];
+                unit_s15[term] <= unit_shifted[term][H_W-1:0];
             end
         end
     endgenerate
@@ -354,19 +376,17 @@ module ahs_tf_fit (
     // ------------------------------------------------------------------------
     // Curvature: sine of the turn and kappa
     // ------------------------------------------------------------------------
-    wire [CROSS_W-1:0] cross_a_s13;
-    wire [CROSS_W-1:0] cross_b_s13;
+    wire [CROSS_W-1:0] cross_a_s17;
+    wire [CROSS_W-1:0] cross_b_s17;
     /* verilator lint_off UNUSEDSIGNAL */
     wire [  CROSS_W:0] cross_diff;
+    wire [H_W+Y_W-1:0] kappa_p_s20;
+    wire [H_W+Y_W-1:0] kappa_shifted;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg  [    H_W-1:0] sin_s14;
+    reg  [    H_W-1:0] sin_s18;
     wire [    Y_W-1:0] y_w_sin;
     wire [    E_W-1:0] e_w_kappa;
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [H_W+Y_W-1:0] kappa_p_s15;
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire [H_W+Y_W-1:0] kappa_shifted;
-    reg  [  FIT_W-1:0] kappa_s16;
+    reg  [  FIT_W-1:0] kappa_s21;
 
     ahs_tf_mul #(
         .A_W     (H_W),
@@ -375,9 +395,10 @@ module ahs_tf_fit (
         .B_SIGNED(1)
     ) u_mul_cross_a (
         .clk  (clk),
-        .mul_a(unit_s12[0]),
-        .mul_b(unit_s12[3]),
-        .mul_p(cross_a_s13)
+        .mul_a(unit_s15[0]),
+        .mul_b(unit_s15[3]),
+        .mul_c({CROSS_W{1'b0}}),
+        .mul_p(cross_a_s17)
     );
 
     ahs_tf_mul #(
@@ -387,15 +408,16 @@ module ahs_tf_fit (
         .B_SIGNED(1)
     ) u_mul_cross_b (
         .clk  (clk),
-        .mul_a(unit_s12[1]),
-        .mul_b(unit_s12[2]),
-        .mul_p(cross_b_s13)
+        .mul_a(unit_s15[1]),
+        .mul_b(unit_s15[2]),
+        .mul_c({CROSS_W{1'b0}}),
+        .mul_p(cross_b_s17)
     );
 
-    assign cross_diff = {cross_a_s13[CROSS_W-1], cross_a_s13} - {cross_b_s13[CROSS_W-1], cross_b_s13};
+    assign cross_diff = {cross_a_s17[CROSS_W-1], cross_a_s17} - {cross_b_s17[CROSS_W-1], cross_b_s17};
 
     always @(posedge clk) begin
-        sin_s14 <= cross_diff[16+:H_W];
+        sin_s18 <= cross_diff[16+:H_W];
     end
 
     ahs_tf_delay #(
@@ -409,7 +431,7 @@ module ahs_tf_fit (
 
     ahs_tf_delay #(
         .WIDTH (E_W),
-        .STAGES(STAGE_SIN + 1 - STAGE_Y)
+        .STAGES(STAGE_SIN + 2 - STAGE_Y)
     ) u_delay_e_w (
         .clk      (clk),
         .delay_in (e_w),
@@ -423,22 +445,23 @@ module ahs_tf_fit (
         .B_SIGNED(0)
     ) u_mul_kappa (
         .clk  (clk),
-        .mul_a(sin_s14),
+        .mul_a(sin_s18),
         .mul_b(y_w_sin),
-        .mul_p(kappa_p_s15)
+        .mul_c({(H_W + Y_W) {1'b0}}),
+        .mul_p(kappa_p_s20)
     );
 
-    assign kappa_shifted = $signed(kappa_p_s15) >>> (5'd16 - e_w_kappa);
+    assign kappa_shifted = $signed(kappa_p_s20) >>> (5'd16 - e_w_kappa);
 
     always @(posedge clk) begin
-        kappa_s16 <= saturate({{(40 - H_W - Y_W) {kappa_shifted[H_W+Y_W-1]}}, kappa_shifted});
+        kappa_s21 <= saturate({{(40 - H_W - Y_W) {kappa_shifted[H_W+Y_W-1]}}, kappa_shifted});
     end
 
     // ------------------------------------------------------------------------
     // Dip: chord sum and its reciprocal
     // ------------------------------------------------------------------------
-    reg  [SUM_W-1:0] chord_sum_s13;
-    reg  [LEN_W-1:0] len_u_s13;
+    reg  [SUM_W-1:0] chord_sum_s16;
+    reg  [LEN_W-1:0] len_u_s16;
     wire [SUM_W-1:0] chord_sum;
     wire [  G_W-1:0] recip_g;
     wire [  P_W-1:0] recip_p;
@@ -447,14 +470,14 @@ module ahs_tf_fit (
     assign chord_sum = {1'b0, len_u} + {1'b0, len_v};
 
     always @(posedge clk) begin
-        chord_sum_s13 <= chord_sum | {{(SUM_W - 1) {1'b0}}, (chord_sum == {SUM_W{1'b0}})};
-        len_u_s13     <= len_u;
+        chord_sum_s16 <= chord_sum | {{(SUM_W - 1) {1'b0}}, (chord_sum == {SUM_W{1'b0}})};
+        len_u_s16     <= len_u;
     end
 
     ahs_tf_recip u_recip (
         .clk           (clk),
-        .recip_den     (chord_sum_s13),
-        .recip_num     (len_u_s13),
+        .recip_den     (chord_sum_s16),
+        .recip_num     (len_u_s16),
         .recip_g       (recip_g),
         .recip_p       (recip_p),
         .recip_num_norm(recip_num_norm)
@@ -465,16 +488,15 @@ module ahs_tf_fit (
     // ------------------------------------------------------------------------
     wire [    DIFF_W-1:0] dzca_g;
     wire [    DIFF_W-1:0] dzca_frac;
-    wire [    DIFF_W-1:0] dzba_dz;
-    wire [DIFF_W+G_W-1:0] tanl_p_s19;
+    wire [    DIFF_W-1:0] dzba_frac;
+    wire [DIFF_W+G_W-1:0] tanl_p_s23;
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [ NUM_W+G_W-1:0] frac_p_s19;
-    /* verilator lint_on UNUSEDSIGNAL */
-    reg  [       P_W-1:0] p_s19;
-    wire [          39:0] tanl_scaled;
+    wire [ NUM_W+G_W-1:0] frac_p_s23;
     wire [          39:0] tanl_shifted;
-    reg  [     FIT_W-1:0] tanl_s20;
-    reg  [    FRAC_W-1:0] frac_s20;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [       P_W-1:0] p_frac;
+    wire [          39:0] tanl_scaled;
+    reg  [     FIT_W-1:0] tanl_s24;
 
     ahs_tf_delay #(
         .WIDTH (DIFF_W),
@@ -487,7 +509,7 @@ module ahs_tf_fit (
 
     ahs_tf_delay #(
         .WIDTH (DIFF_W),
-        .STAGES(2)
+        .STAGES(STAGE_FRAC - STAGE_G)
     ) u_delay_dzca_frac (
         .clk      (clk),
         .delay_in (dzca_g),
@@ -496,11 +518,20 @@ module ahs_tf_fit (
 
     ahs_tf_delay #(
         .WIDTH (DIFF_W),
-        .STAGES(STAGE_DZ - 1 - STAGE_DIFF)
+        .STAGES(STAGE_FRAC - STAGE_DIFF)
     ) u_delay_dzba (
         .clk      (clk),
         .delay_in (dzba_s2),
-        .delay_out(dzba_dz)
+        .delay_out(dzba_frac)
+    );
+
+    ahs_tf_delay #(
+        .WIDTH (P_W),
+        .STAGES(STAGE_FRAC - STAGE_G)
+    ) u_delay_p (
+        .clk      (clk),
+        .delay_in (recip_p),
+        .delay_out(p_frac)
     );
 
     ahs_tf_mul #(
@@ -512,7 +543,8 @@ module ahs_tf_fit (
         .clk  (clk),
         .mul_a(dzca_g),
         .mul_b(recip_g),
-        .mul_p(tanl_p_s19)
+        .mul_c({(DIFF_W + G_W) {1'b0}}),
+        .mul_p(tanl_p_s23)
     );
 
     ahs_tf_mul #(
@@ -522,63 +554,65 @@ module ahs_tf_fit (
         .clk  (clk),
         .mul_a(recip_num_norm),
         .mul_b(recip_g),
-        .mul_p(frac_p_s19)
+        .mul_c({(NUM_W + G_W) {1'b0}}),
+        .mul_p(frac_p_s23)
     );
-
-    always @(posedge clk) begin
-        p_s19 <= recip_p;
-    end
 
     // The shift is right by 19 - p, or left by p - 19 for p above 19: the
     // product is taken 3 bits up and then shifted right by 22 - p.
-    assign tanl_scaled = {{(40 - DIFF_W - G_W - 3) {tanl_p_s19[DIFF_W+G_W-1]}}, tanl_p_s19, 3'b000};
-    assign tanl_shifted = $signed(tanl_scaled) >>> (5'd22 - p_s19);
+    assign tanl_scaled = {{(40 - DIFF_W - G_W - 3) {tanl_p_s23[DIFF_W+G_W-1]}}, tanl_p_s23, 3'b000};
+    assign tanl_shifted = $signed(tanl_scaled) >>> (5'd22 - p_frac);
 
     always @(posedge clk) begin
-        tanl_s20 <= saturate(tanl_shifted);
-        frac_s20 <= frac_p_s19[18+:FRAC_W];
+        tanl_s24 <= saturate(tanl_shifted);
     end
 
     // ------------------------------------------------------------------------
     // Dip: middle-hit residual
     // ------------------------------------------------------------------------
+    // dz = (dzba << 8) - ((dzca frac) >> 8) is formed as
+    // (dzba 2^16 + 255 - dzca frac) >> 8, which rounds the same way, so the
+    // subtraction rides in the multiplier.
+    wire [DZ_P_W-1:0] dz_addend;
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [DIFF_W+FRAC_W-1:0] dz_p_s21;
+    wire [DZ_P_W-1:0] dz_p_s25;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg  [        FIT_W-1:0] dz_s22;
+
+    assign dz_addend = {{(DZ_P_W - DIFF_W - 16) {dzba_frac[DIFF_W-1]}}, dzba_frac, 16'h00FF};
 
     ahs_tf_mul #(
         .A_W     (DIFF_W),
         .B_W     (FRAC_W),
+        .P_W     (DZ_P_W),
         .A_SIGNED(1),
-        .B_SIGNED(0)
+        .B_SIGNED(0),
+        .SUBTRACT(1)
     ) u_mul_dz (
         .clk  (clk),
         .mul_a(dzca_frac),
-        .mul_b(frac_s20),
-        .mul_p(dz_p_s21)
+        .mul_b(frac_p_s23[18+:FRAC_W]),
+        .mul_c(dz_addend),
+        .mul_p(dz_p_s25)
     );
-
-    always @(posedge clk) begin
-        dz_s22 <= {{(FIT_W - DIFF_W - 8) {dzba_dz[DIFF_W-1]}}, dzba_dz, 8'd0}
-            - {{(FIT_W - DIFF_W - FRAC_W + 8) {dz_p_s21[DIFF_W+FRAC_W-1]}}, dz_p_s21[DIFF_W+FRAC_W-1:8]};
-    end
 
     // ------------------------------------------------------------------------
     // Results at the cut stage
     // ------------------------------------------------------------------------
     wire [FIT_W-1:0] kappa_cut;
     wire [FIT_W-1:0] tanl_cut;
+    wire [FIT_W-1:0] dz_cut;
     reg  [FIT_W-1:0] kappa_last;
     reg  [FIT_W-1:0] tanl_last;
     reg  [FIT_W-1:0] dz_last;
+
+    assign dz_cut = {{(FIT_W - DZ_P_W + 8) {dz_p_s25[DZ_P_W-1]}}, dz_p_s25[DZ_P_W-1:8]};
 
     ahs_tf_delay #(
         .WIDTH (FIT_W),
         .STAGES(STAGE_DZ - STAGE_KAPPA)
     ) u_delay_kappa (
         .clk      (clk),
-        .delay_in (kappa_s16),
+        .delay_in (kappa_s21),
         .delay_out(kappa_cut)
     );
 
@@ -587,14 +621,14 @@ module ahs_tf_fit (
         .STAGES(STAGE_DZ - STAGE_TANL)
     ) u_delay_tanl (
         .clk      (clk),
-        .delay_in (tanl_s20),
+        .delay_in (tanl_s24),
         .delay_out(tanl_cut)
     );
 
     always @(posedge clk) begin
         kappa_last <= kappa_cut;
         tanl_last  <= tanl_cut;
-        dz_last    <= dz_s22;
+        dz_last    <= dz_cut;
     end
 
     // ------------------------------------------------------------------------
@@ -611,7 +645,7 @@ module ahs_tf_fit (
     wire [FIT_W-1:0] step_kappa_max = payload_cut[AHS_TF_SH_KAPPA_LSB+:FIT_W];
     wire [FIT_W-1:0] step_dz_max = payload_cut[AHS_TF_SH_DZ_LSB+:FIT_W];
     wire signed [FIT_W:0] kappa_wide = {kappa_cut[FIT_W-1], kappa_cut};
-    wire signed [FIT_W:0] dz_wide = {dz_s22[FIT_W-1], dz_s22};
+    wire signed [FIT_W:0] dz_wide = {dz_cut[FIT_W-1], dz_cut};
     reg kappa_ok_last;
     reg dz_ok_last;
     reg charge_ok_last;

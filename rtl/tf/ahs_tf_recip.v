@@ -29,17 +29,21 @@ module ahs_tf_recip (
     // signals carry a lint waiver.
 
     // ------------------------------------------------------------------------
-    // Stage 1: normalize by leading zeros
+    // Stage 1: normalize by leading zeros, table seed
     // ------------------------------------------------------------------------
-    reg     [  P_W-1:0] lead_zeros;
+    // The leading one of D is dropped from the index, as the table starts
+    // at 256.
+    reg     [   P_W-1:0] lead_zeros;
     /* verilator lint_off UNUSEDSIGNAL */
-    reg     [DEN_W-1:0] den_shifted;
-    reg     [DEN_W-1:0] num_shifted;
+    reg     [ DEN_W-1:0] den_shifted;
+    reg     [ DEN_W-1:0] num_shifted;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg     [  D_W-1:0] d_s1;
-    reg     [  D_W-1:0] num_s1;
-    reg     [  P_W-1:0] p_s1;
-    integer             bit_index;
+    wire    [SEED_W-1:0] seed;
+    reg     [   D_W-1:0] d_s1;
+    reg     [   D_W-1:0] num_s1;
+    reg     [   P_W-1:0] p_s1;
+    reg     [SEED_W-1:0] g0_s1;
+    integer              bit_index;
 
     always @(*) begin
         lead_zeros = {P_W{1'b0}};
@@ -52,66 +56,50 @@ module ahs_tf_recip (
         num_shifted = {1'b0, recip_num} << lead_zeros;
     end
 
-    always @(posedge clk) begin
-        d_s1   <= den_shifted[DEN_W-1-:D_W];
-        num_s1 <= num_shifted[DEN_W-1-:D_W];
-        p_s1   <= lead_zeros;
-    end
-
-    // ------------------------------------------------------------------------
-    // Stage 2: table seed
-    // ------------------------------------------------------------------------
-    // The leading one of D is dropped from the index, as the table starts
-    // at 256.
-    wire [SEED_W-1:0] seed;
-    reg  [SEED_W-1:0] g0_s2;
-    reg  [   D_W-1:0] d_s2;
-
     ahs_tf_fit_rom #(
         .TABLE("RECIP")
     ) u_rom (
-        .index(d_s1[D_W-2-:8]),
+        .index(den_shifted[DEN_W-2-:8]),
         .seed (seed)
     );
 
     always @(posedge clk) begin
-        g0_s2 <= seed;
-        d_s2  <= d_s1;
+        d_s1   <= den_shifted[DEN_W-1-:D_W];
+        num_s1 <= num_shifted[DEN_W-1-:D_W];
+        p_s1   <= lead_zeros;
+        g0_s1  <= seed;
     end
 
     // ------------------------------------------------------------------------
-    // Stages 3 to 5: Newton step
+    // Stages 2 to 5: Newton step
     // ------------------------------------------------------------------------
-    wire [D_W+SEED_W-1:0] dg_s3;
-    reg  [    SEED_W-1:0] g0_s3;
-
-    ahs_tf_mul #(
-        .A_W(D_W),
-        .B_W(SEED_W)
-    ) u_mul_dg (
-        .clk  (clk),
-        .mul_a(d_s2),
-        .mul_b(g0_s2),
-        .mul_p(dg_s3)
-    );
-
-    always @(posedge clk) begin
-        g0_s3 <= g0_s2;
-    end
-
     // The residual 2^34 - D g0 lies between 2^32 and 2^34 for every D.
     /* verilator lint_off UNUSEDSIGNAL */
     wire [D_W+SEED_W:0] residual_s3;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg  [     R_W-1:0] r_s4;
-    reg  [  SEED_W-1:0] g0_s4;
+    wire [  SEED_W-1:0] g0_s3;
 
-    assign residual_s3 = TWO_34 - {1'b0, dg_s3};
+    ahs_tf_mul #(
+        .A_W     (D_W),
+        .B_W     (SEED_W),
+        .P_W     (D_W + SEED_W + 1),
+        .SUBTRACT(1)
+    ) u_mul_residual (
+        .clk  (clk),
+        .mul_a(d_s1),
+        .mul_b(g0_s1),
+        .mul_c(TWO_34),
+        .mul_p(residual_s3)
+    );
 
-    always @(posedge clk) begin
-        r_s4  <= residual_s3[D_W+SEED_W-1-:R_W];
-        g0_s4 <= g0_s3;
-    end
+    ahs_tf_delay #(
+        .WIDTH (SEED_W),
+        .STAGES(2)
+    ) u_delay_g0 (
+        .clk      (clk),
+        .delay_in (g0_s1),
+        .delay_out(g0_s3)
+    );
 
     // g stays below 2^17 for every D, so the top product bit is zero.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -123,8 +111,9 @@ module ahs_tf_recip (
         .B_W(R_W)
     ) u_mul_gr (
         .clk  (clk),
-        .mul_a(g0_s4),
-        .mul_b(r_s4),
+        .mul_a(g0_s3),
+        .mul_b(residual_s3[D_W+SEED_W-1-:R_W]),
+        .mul_c({(SEED_W + R_W) {1'b0}}),
         .mul_p(gr_s5)
     );
 

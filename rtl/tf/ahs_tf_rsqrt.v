@@ -7,7 +7,7 @@ module ahs_tf_rsqrt (
     // squared length, never zero
     input wire [33:0] rsqrt_n,
 
-    // results, y and e after 6 clocks, len after 8
+    // results, y and e after 7 clocks, len after 10
     output wire [16:0] rsqrt_y,
     output wire [ 4:0] rsqrt_e,
     output wire [21:0] rsqrt_len
@@ -32,15 +32,17 @@ module ahs_tf_rsqrt (
     // signals carry a lint waiver.
 
     // ------------------------------------------------------------------------
-    // Stage 1: normalize by leading zero pairs
+    // Stage 1: normalize by leading zero pairs, table seed
     // ------------------------------------------------------------------------
-    reg     [E_W-1:0] zero_pairs;
+    reg     [   E_W-1:0] zero_pairs;
     /* verilator lint_off UNUSEDSIGNAL */
-    reg     [N_W-1:0] norm_shifted;
+    reg     [   N_W-1:0] norm_shifted;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg     [M_W-1:0] m_s1;
-    reg     [E_W-1:0] e_s1;
-    integer           pair;
+    wire    [SEED_W-1:0] seed;
+    reg     [   M_W-1:0] m_s1;
+    reg     [   E_W-1:0] e_s1;
+    reg     [SEED_W-1:0] y0_s1;
+    integer              pair;
 
     always @(*) begin
         zero_pairs = {E_W{1'b0}};
@@ -52,107 +54,80 @@ module ahs_tf_rsqrt (
         norm_shifted = rsqrt_n << {zero_pairs, 1'b0};
     end
 
-    always @(posedge clk) begin
-        m_s1 <= norm_shifted[N_W-1-:M_W];
-        e_s1 <= zero_pairs;
-    end
-
-    // ------------------------------------------------------------------------
-    // Stage 2: table seed
-    // ------------------------------------------------------------------------
-    wire [SEED_W-1:0] seed;
-    reg  [SEED_W-1:0] y0_s2;
-    reg  [   M_W-1:0] m_s2;
-    reg  [   E_W-1:0] e_s2;
-
     ahs_tf_fit_rom #(
         .TABLE("RSQRT")
     ) u_rom (
-        .index(m_s1[M_W-1-:8]),
+        .index(norm_shifted[N_W-1-:8]),
         .seed (seed)
     );
 
     always @(posedge clk) begin
-        y0_s2 <= seed;
-        m_s2  <= m_s1;
-        e_s2  <= e_s1;
+        m_s1  <= norm_shifted[N_W-1-:M_W];
+        e_s1  <= zero_pairs;
+        y0_s1 <= seed;
     end
 
     // ------------------------------------------------------------------------
-    // Stages 3 to 6: Newton step
+    // Stages 2 to 7: Newton step
     // ------------------------------------------------------------------------
     /* verilator lint_off UNUSEDSIGNAL */
     wire [2*SEED_W-1:0] y0_square_s3;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [     Q_W-1:0] q_s3;
-    reg  [  SEED_W-1:0] y0_s3;
-    reg  [     M_W-1:0] m_s3;
-    reg  [     E_W-1:0] e_s3;
+    wire [   M_W-1:0] m_s3;
+    wire [SEED_W-1:0] y0_s3;
 
     ahs_tf_mul #(
         .A_W(SEED_W),
         .B_W(SEED_W)
     ) u_mul_y0_square (
         .clk  (clk),
-        .mul_a(y0_s2),
-        .mul_b(y0_s2),
+        .mul_a(y0_s1),
+        .mul_b(y0_s1),
+        .mul_c({(2 * SEED_W) {1'b0}}),
         .mul_p(y0_square_s3)
     );
 
-    assign q_s3 = y0_square_s3[2*SEED_W-1-:Q_W];
-
-    always @(posedge clk) begin
-        y0_s3 <= y0_s2;
-        m_s3  <= m_s2;
-        e_s3  <= e_s2;
-    end
-
-    wire [M_W+Q_W-1:0] mq_s4;
-    reg  [ SEED_W-1:0] y0_s4;
-    reg  [    M_W-1:0] m_s4;
-    reg  [    E_W-1:0] e_s4;
-
-    ahs_tf_mul #(
-        .A_W(M_W),
-        .B_W(Q_W)
-    ) u_mul_mq (
-        .clk  (clk),
-        .mul_a(m_s3),
-        .mul_b(q_s3),
-        .mul_p(mq_s4)
+    ahs_tf_delay #(
+        .WIDTH (M_W + SEED_W),
+        .STAGES(2)
+    ) u_delay_s3 (
+        .clk      (clk),
+        .delay_in ({m_s1, y0_s1}),
+        .delay_out({m_s3, y0_s3})
     );
-
-    always @(posedge clk) begin
-        y0_s4 <= y0_s3;
-        m_s4  <= m_s3;
-        e_s4  <= e_s3;
-    end
 
     // The residual 3 x 2^34 - m q is positive for every 18-bit m, so its
     // top 18 bits are taken without a sign.
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [M_W+Q_W-1:0] residual_s4;
+    wire [M_W+Q_W-1:0] residual_s5;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg  [    R_W-1:0] r_s5;
-    reg  [ SEED_W-1:0] y0_s5;
-    reg  [    M_W-1:0] m_s5;
-    reg  [    E_W-1:0] e_s5;
+    wire [ SEED_W-1:0] y0_s5;
 
-    assign residual_s4 = THREE_2_34 - mq_s4;
+    ahs_tf_mul #(
+        .A_W     (M_W),
+        .B_W     (Q_W),
+        .SUBTRACT(1)
+    ) u_mul_residual (
+        .clk  (clk),
+        .mul_a(m_s3),
+        .mul_b(y0_square_s3[2*SEED_W-1-:Q_W]),
+        .mul_c(THREE_2_34),
+        .mul_p(residual_s5)
+    );
 
-    always @(posedge clk) begin
-        r_s5  <= residual_s4[M_W+Q_W-1-:R_W];
-        y0_s5 <= y0_s4;
-        m_s5  <= m_s4;
-        e_s5  <= e_s4;
-    end
+    ahs_tf_delay #(
+        .WIDTH (SEED_W),
+        .STAGES(2)
+    ) u_delay_s5 (
+        .clk      (clk),
+        .delay_in (y0_s3),
+        .delay_out(y0_s5)
+    );
 
     // y stays below 2^17 for every 18-bit m, so the top product bit is zero.
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [SEED_W+R_W-1:0] yr_s6;
+    wire [SEED_W+R_W-1:0] yr_s7;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg  [       M_W-1:0] m_s6;
-    reg  [       E_W-1:0] e_s6;
 
     ahs_tf_mul #(
         .A_W(SEED_W),
@@ -160,48 +135,60 @@ module ahs_tf_rsqrt (
     ) u_mul_yr (
         .clk  (clk),
         .mul_a(y0_s5),
-        .mul_b(r_s5),
-        .mul_p(yr_s6)
+        .mul_b(residual_s5[M_W+Q_W-1-:R_W]),
+        .mul_c({(SEED_W + R_W) {1'b0}}),
+        .mul_p(yr_s7)
     );
 
-    always @(posedge clk) begin
-        m_s6 <= m_s5;
-        e_s6 <= e_s5;
-    end
+    assign rsqrt_y = yr_s7[16+:Y_W];
 
-    assign rsqrt_y = yr_s6[16+:Y_W];
-    assign rsqrt_e = e_s6;
+    wire [M_W-1:0] m_s7;
+
+    ahs_tf_delay #(
+        .WIDTH (M_W + E_W),
+        .STAGES(6)
+    ) u_delay_s7 (
+        .clk      (clk),
+        .delay_in ({m_s1, e_s1}),
+        .delay_out({m_s7, rsqrt_e})
+    );
 
     // ------------------------------------------------------------------------
-    // Stages 7 and 8: length
+    // Stages 8 to 10: length
     // ------------------------------------------------------------------------
-    wire [M_W+Y_W-1:0] my_s7;
-    reg  [    E_W-1:0] e_s7;
+    wire [M_W+Y_W-1:0] my_s9;
+    wire [E_W-1:0] e_s9;
     /* verilator lint_off UNUSEDSIGNAL */
     wire [M_W+Y_W-1:0] length_shifted;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg  [  LEN_W-1:0] len_s8;
+    reg [LEN_W-1:0] len_s10;
 
     ahs_tf_mul #(
         .A_W(M_W),
         .B_W(Y_W)
     ) u_mul_my (
         .clk  (clk),
-        .mul_a(m_s6),
+        .mul_a(m_s7),
         .mul_b(rsqrt_y),
-        .mul_p(my_s7)
+        .mul_c({(M_W + Y_W) {1'b0}}),
+        .mul_p(my_s9)
     );
 
+    ahs_tf_delay #(
+        .WIDTH (E_W),
+        .STAGES(2)
+    ) u_delay_s9 (
+        .clk      (clk),
+        .delay_in (rsqrt_e),
+        .delay_out(e_s9)
+    );
+
+    assign length_shifted = my_s9 >> (LEN_FIX + e_s9);
+
     always @(posedge clk) begin
-        e_s7 <= e_s6;
+        len_s10 <= length_shifted[LEN_W-1:0];
     end
 
-    assign length_shifted = my_s7 >> (LEN_FIX + e_s7);
-
-    always @(posedge clk) begin
-        len_s8 <= length_shifted[LEN_W-1:0];
-    end
-
-    assign rsqrt_len = len_s8;
+    assign rsqrt_len = len_s10;
 
 endmodule

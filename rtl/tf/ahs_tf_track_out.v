@@ -47,6 +47,10 @@ module ahs_tf_track_out #(
     localparam BODY_W  = STEP_W;
     localparam ENTRY_W = 2 + BODY_W;
 
+    localparam FLOP_BITS = 4096;
+    localparam SLICE_W   = (FLOP_BITS / OUT_DEPTH < ENTRY_W) ? FLOP_BITS / OUT_DEPTH : ENTRY_W;
+    localparam SLICES    = (ENTRY_W + SLICE_W - 1) / SLICE_W;
+
     // track entry
     localparam TR_HITS_LSB  = 0;
     localparam TR_PREV_LSB  = 3 * HIT_W;
@@ -83,17 +87,28 @@ module ahs_tf_track_out #(
     assign entry_in = (fo_kind == AHS_TF_KIND_TRACK) ? {fo_kind, {(BODY_W - TRACK_W) {1'b0}}, track_body}
         : {fo_kind, fo_step};
 
-    ahs_dc_ram #(
-        .DEPTH(OUT_DEPTH),
-        .WIDTH(ENTRY_W)
-    ) u_fifo_ram (
-        .wr_clk (clk),
-        .wr_en  (fifo_push),
-        .wr_addr(wr_ptr),
-        .wr_data(entry_in),
-        .rd_addr(rd_ptr),
-        .rd_data(entry_out)
-    );
+    // The entry is stored in column slices of at most FLOP_BITS bits each,
+    // the largest flop array that synthesis takes as one memory.
+    genvar slice;
+
+    generate
+        for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+            localparam LSB = slice * SLICE_W;
+            localparam WIDTH = (ENTRY_W - LSB < SLICE_W) ? ENTRY_W - LSB : SLICE_W;
+
+            ahs_dc_ram #(
+                .DEPTH(OUT_DEPTH),
+                .WIDTH(WIDTH)
+            ) u_fifo_ram (
+                .wr_clk (clk),
+                .wr_en  (fifo_push),
+                .wr_addr(wr_ptr),
+                .wr_data(entry_in[LSB+:WIDTH]),
+                .rd_addr(rd_ptr),
+                .rd_data(entry_out[LSB+:WIDTH])
+            );
+        end
+    endgenerate
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

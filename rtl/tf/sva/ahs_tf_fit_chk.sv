@@ -9,7 +9,7 @@
 // Only the count fields of the step record are checked.
 /* verilator lint_off UNUSEDSIGNAL */
 module ahs_tf_fit_chk #(
-    parameter LATENCY = 24
+    parameter LATENCY = 27
 ) (
     input wire         clk,
     input wire         rst_n,
@@ -22,18 +22,19 @@ module ahs_tf_fit_chk #(
     input wire [  2:0] ev_reject,
     input wire         ev_track,
     input wire         fit_idle,
-    input wire [ 22:0] stage_valid,
+    input wire [ 25:0] stage_valid,
     input wire [ 33:0] unit_shifted_0,
     input wire [ 33:0] unit_shifted_1,
     input wire [ 33:0] unit_shifted_2,
     input wire [ 33:0] unit_shifted_3,
     input wire [ 36:0] cross_diff,
-    input wire [ 35:0] mq_u,
-    input wire [ 35:0] mq_v,
-    input wire [ 35:0] mq_w,
+    input wire [ 35:0] residual_u,
+    input wire [ 35:0] residual_v,
+    input wire [ 35:0] residual_w,
     input wire [ 33:0] yr_u,
     input wire [ 33:0] yr_v,
     input wire [ 33:0] yr_w,
+    input wire [ 34:0] recip_residual,
     input wire [ 33:0] gr
 );
 
@@ -48,11 +49,12 @@ module ahs_tf_fit_chk #(
     localparam [35:0] THREE_2_34 = 36'hC_0000_0000;
 
     // stages at which the range checks apply (stage_valid bit = stage - 1)
-    localparam STAGE_MQ = 8;
-    localparam STAGE_YR = 10;
-    localparam STAGE_UNIT = 11;
-    localparam STAGE_CROSS = 13;
-    localparam STAGE_GR = 18;
+    localparam STAGE_RESIDUAL = 10;
+    localparam STAGE_YR = 12;
+    localparam STAGE_UNIT = 14;
+    localparam STAGE_CROSS = 17;
+    localparam STAGE_RECIP_RESIDUAL = 19;
+    localparam STAGE_GR = 21;
 
     wire out_header = fo_valid && (fo_kind == KIND_HEADER);
     wire out_trailer = fo_valid && (fo_kind == KIND_TRAILER);
@@ -92,7 +94,7 @@ module ahs_tf_fit_chk #(
     else $error("track event does not match a track out");
 
     a_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) fit_idle |-> !fo_valid && (stage_valid == 23'd0))
+    assert property (@(posedge clk) disable iff (!rst_n) fit_idle |-> !fo_valid && (stage_valid == 26'd0))
     else $error("fit idle with an item inside");
 
     // ------------------------------------------------------------------------
@@ -156,7 +158,8 @@ module ahs_tf_fit_chk #(
     // ------------------------------------------------------------------------
     a_residual_positive :
     assert property (@(posedge clk) disable iff (!rst_n)
-        stage_valid[STAGE_MQ-1] |-> (mq_u < THREE_2_34) && (mq_v < THREE_2_34) && (mq_w < THREE_2_34))
+        stage_valid[STAGE_RESIDUAL-1] |-> (residual_u <= THREE_2_34) && (residual_v <= THREE_2_34)
+            && (residual_w <= THREE_2_34))
     else $error("reciprocal square root residual not positive");
 
     a_rsqrt_range :
@@ -176,6 +179,11 @@ module ahs_tf_fit_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         stage_valid[STAGE_CROSS-1] |-> (cross_diff[36:33] == {4{cross_diff[33]}}))
     else $error("sine beyond 18 bits");
+
+    a_recip_residual_positive :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_valid[STAGE_RECIP_RESIDUAL-1] |-> !recip_residual[34] || (recip_residual[33:0] == 34'd0))
+    else $error("chord sum reciprocal residual not positive");
 
     a_recip_range :
     assert property (@(posedge clk) disable iff (!rst_n) stage_valid[STAGE_GR-1] |-> !gr[33])
@@ -201,11 +209,12 @@ bind ahs_tf_fit ahs_tf_fit_chk u_chk (
     .unit_shifted_2(unit_shifted[2]),
     .unit_shifted_3(unit_shifted[3]),
     .cross_diff    (cross_diff),
-    .mq_u          (u_rsqrt_u.mq_s4),
-    .mq_v          (u_rsqrt_v.mq_s4),
-    .mq_w          (u_rsqrt_w.mq_s4),
-    .yr_u          (u_rsqrt_u.yr_s6),
-    .yr_v          (u_rsqrt_v.yr_s6),
-    .yr_w          (u_rsqrt_w.yr_s6),
+    .residual_u    (u_rsqrt_u.residual_s5),
+    .residual_v    (u_rsqrt_v.residual_s5),
+    .residual_w    (u_rsqrt_w.residual_s5),
+    .yr_u          (u_rsqrt_u.yr_s7),
+    .yr_v          (u_rsqrt_v.yr_s7),
+    .yr_w          (u_rsqrt_w.yr_s7),
+    .recip_residual(u_recip.residual_s3),
     .gr            (u_recip.gr_s5)
 );
