@@ -184,7 +184,8 @@ when all of the following hold:
 * both have the same epoch,
 * the bucket number of B is one higher, modulo 2^30,
 * the skipped count of B is zero,
-* no slice failed a check between the two, and
+* no check of section 3.2 failed between the two, a stray beat between
+  slices included, and
 * ``CTRL.ENABLE`` was set at every clock from the acceptance at the input
   of the earlier step's header beat to that of B's header beat.
 
