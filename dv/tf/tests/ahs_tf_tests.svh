@@ -128,7 +128,7 @@ typedef struct {
   int     gap_max;
   real    period;      // clocks between slice starts, 0 for as soon as possible
   bit     dirty;
-  int     fixed_hits;  // noise hits per slice when not 0 (overrides noise)
+  int     fixed_hits;  // hits per slice, topped up with noise, when not 0
   bit     good;        // only tracks that pass the reset cuts
 } stream_t;
 
@@ -188,7 +188,9 @@ task automatic stream(input stream_t st);
         track_whole.push_back(bb[0] == bmax && bb[1] == bmax && bb[2] == bmax);
       end
     end
-    n = (st.fixed_hits > 0) ? st.fixed_hits : rnd_poisson(st.noise);
+  end
+  for (int b = 0; b < st.buckets; b++) begin
+    n = (st.fixed_hits > 0) ? st.fixed_hits - words[b].size() : rnd_poisson(st.noise);
     for (int k = 0; k < n; k++) words[b].push_back(noise_word(st.noise_links, st.dirty));
   end
   start_cycle = cycle + 4;

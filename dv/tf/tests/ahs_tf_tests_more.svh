@@ -241,13 +241,15 @@ task automatic test_overload();
   st            = stream_default();
   st.buckets    = 40;
   st.tracks     = 1.0;
-  st.fixed_hits = 125;
+  st.fixed_hits = 128;
   cycle0        = cycle;
   stream(st);
   settle("overload");
   $display("overload: %0d slices in %0d clocks, store drops inner %0d middle %0d outer %0d, cap drops %0d, unused %0d",
            st.buckets, cycle - cycle0, model.count[C_DROP_IN], model.count[C_DROP_MID], model.count[C_DROP_OUT],
            model.count[C_CAP], model.count[C_UNUSED]);
+  check(model.count[C_HITS] == 128 * st.buckets, $sformatf("overload sent %0d hits in %0d slices",
+                                                         model.count[C_HITS], st.buckets));
   check(model.count[C_DROP_IN] + model.count[C_DROP_MID] + model.count[C_DROP_OUT] > 0,
         "overload reaches the slot capacity");
   print_figures("overload");
