@@ -57,9 +57,14 @@ module ahs_tf_track_sink (
   // ==========================================================================
   // Beats, sampled at the rising edge
   // ==========================================================================
+  // The first edge is skipped: a flop that starts at a random value clears
+  // only at that edge
+  int              edges;
+
   always @(posedge clk) begin
+    edges++;
     if (rst_n !== 1'b1) begin
-      fmt(tvalid !== 1'b1, "m_axis_tvalid high while the reset pin is low");
+      if (edges > 1) fmt(tvalid !== 1'b1, "m_axis_tvalid high while the reset pin is low");
       wait_valid = 1'b0;
       in_packet  = 1'b0;
     end else begin

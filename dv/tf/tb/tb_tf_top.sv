@@ -160,12 +160,14 @@ module tb_tf_top;
   end
 
   // No port takes or offers a transfer while the reset pin is low, nor at the
-  // first two edges after it rises, which the synchronizer still holds
+  // first two edges after it rises, which the synchronizer still holds. The
+  // first edge of a run is skipped, because a flop that starts at a random
+  // value without a reset edge at its own input clears only at that edge.
   int since_rise;
 
   always @(posedge clk) begin
     since_rise = (rst_n === 1'b1) ? since_rise + 1 : 0;
-    if (rst_n === 1'b0 || (since_rise > 0 && since_rise <= 2 && sync_watch)) begin
+    if ($time > PERIOD && (rst_n === 1'b0 || (since_rise > 0 && since_rise <= 2 && sync_watch))) begin
       check(s_axis_tready !== 1'b1, $sformatf("s_axis_tready high in reset (%0d edges after the pin)", since_rise));
       check(apb_pready !== 1'b1, $sformatf("apb_pready high in reset (%0d edges after the pin)", since_rise));
       check(m_axis_tvalid !== 1'b1, $sformatf("m_axis_tvalid high in reset (%0d edges after the pin)", since_rise));
