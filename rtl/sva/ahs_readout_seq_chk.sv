@@ -29,9 +29,15 @@ module ahs_readout_seq_chk #(
     input wire [   BANKS-1:0] tok_ready,
     input wire [   BANKS-1:0] close_valid,
     input wire [BANKS*30-1:0] close_seq_in,
+    input wire [   BANKS-1:0] probe_valid,
+    input wire [   BANKS-1:0] newest_valid,
+    input wire [BANKS*30-1:0] newest_seq,
+    input wire [   BANKS-1:0] occupied,
+    input wire                running,
     input wire                rd_cmd_valid,
     input wire [        29:0] rd_cmd_seq,
     input wire                ring_load,
+    input wire [        29:0] ring_load_seq,
     input wire                skip_commit,
     input wire                flush_count,
     input wire [        29:0] flush_lead,
@@ -41,6 +47,7 @@ module ahs_readout_seq_chk #(
 );
 
     localparam [1:0] TOK_CLOSE = 2'd0;
+    localparam [1:0] TOK_PROBE = 2'd2;
     localparam integer BUCKETS_I = BUCKETS;
     localparam [29:0] SPAN = BUCKETS_I[29:0];
 
@@ -48,24 +55,55 @@ module ahs_readout_seq_chk #(
     wire              ring_ok = !ring_fill[29] && (ring_fill <= SPAN);
     wire              ring_full = (ring_fill == SPAN);
     wire              close_fire = tok_valid && (tok_kind == TOK_CLOSE);
+    wire              probe_fire = tok_valid && (tok_kind == TOK_PROBE);
 
     // ------------------------------------------------------------------------
-    // Last close each store has reported
+    // Closes each store has reported
     // ------------------------------------------------------------------------
-    logic [     29:0] closed_last                                       [BANKS];
-    logic [BANKS-1:0] closed_any;
-    logic [BANKS-1:0] read_closed;
+    // Every store reports the closes sent to it, once each and in the order
+    // sent. Probes are answered likewise. A probe finds its newest bucket in
+    // P .. P + BUCKETS - 1, because closes clear it, and no hit at all while
+    // the run is idle. Closes run from C upwards between loads, and a load finds every
+    // close reported, so the oldest close not yet reported by store b is
+    // C minus the closes it has pending.
+    localparam WAIT_W = $clog2(BUCKETS) + 2;
+
+    logic [      29:0] closed_last                                       [BANKS];
+    logic [ BANKS-1:0] closed_any;
+    logic [ BANKS-1:0] read_closed;
+    logic [WAIT_W-1:0] waiting                                           [BANKS];
+    logic [       1:0] probes                                            [BANKS];
+    logic [ BANKS-1:0] report_ok;
+    logic [ BANKS-1:0] probe_ok;
+    logic              close_any;
+    logic [      29:0] read_lead;
+    logic [      29:0] load_lead;
+    logic              load_ok;
+
+    assign read_lead = rd_cmd_seq - close_seq;
+    assign load_lead = ring_load_seq - close_seq;
+    assign load_ok   = !close_any || !load_lead[29];
 
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             closed_any <= {BANKS{1'b0}};
-            for (int b = 0; b < BANKS; b++) closed_last[b] <= 30'd0;
+            close_any  <= 1'b0;
+            for (int b = 0; b < BANKS; b++) begin
+                closed_last[b] <= 30'd0;
+                waiting[b]     <= '0;
+                probes[b]      <= '0;
+            end
         end else begin
+            if (close_fire) begin
+                close_any <= 1'b1;
+            end
             for (int b = 0; b < BANKS; b++) begin
                 if (close_valid[b]) begin
                     closed_any[b]  <= 1'b1;
                     closed_last[b] <= close_seq_in[b*30+:30];
                 end
+                waiting[b] <= waiting[b] + WAIT_W'(close_fire) - WAIT_W'(close_valid[b]);
+                probes[b]  <= probes[b] + 2'(probe_fire) - 2'(probe_valid[b]);
             end
         end
     end
@@ -77,6 +115,12 @@ module ahs_readout_seq_chk #(
             logic [29:0] lead;
             lead           = closed_last[b] - rd_cmd_seq;
             read_closed[b] = closed_any[b] && !lead[29];
+            report_ok[b]   = !close_valid[b] || ((waiting[b] != '0) &&
+                (close_seq_in[b*30+:30] == close_seq - 30'(waiting[b])));
+            lead           = newest_seq[b*30+:30] - read_seq;
+            probe_ok[b]    = !probe_valid[b] || (probes[b] != '0);
+            probe_ok[b]    = probe_ok[b] && (!(probe_valid[b] && newest_valid[b]) || (lead < SPAN));
+            probe_ok[b]    = probe_ok[b] && !(probe_valid[b] && !running && (newest_valid[b] || occupied[b]));
         end
     end
     /* verilator lint_on UNUSEDSIGNAL */
@@ -150,62 +194,6 @@ module ahs_readout_seq_chk #(
         end
     end
 
-    a_idle_follow :
-    assert property (@(posedge clk) disable iff (!rst_n) follow_ok)
-    else $error("idle close pointer trails the close target");
-
-    // ------------------------------------------------------------------------
-    // Window and pointers
-    // ------------------------------------------------------------------------
-    a_ring_window :
-    assert property (@(posedge clk) disable iff (!rst_n) ring_ok)
-    else $error("close pointer outside P .. P + BUCKETS");
-
-    a_close_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n) close_fire |-> (tok_seq == close_seq))
-    else $error("close token is not for bucket C");
-
-    a_load_empty :
-    assert property (@(posedge clk) disable iff (!rst_n) ring_load |-> (ring_fill == 30'd0))
-    else $error("pointer load with closed buckets unread");
-
-    a_flush_in_ring :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        flush_count |-> !flush_lead[29] && (flush_lead < SPAN))
-    else $error("flush target beyond the ring");
-
-    // ------------------------------------------------------------------------
-    // Tokens, reads and skips
-    // ------------------------------------------------------------------------
-    a_tok_ready :
-    assert property (@(posedge clk) disable iff (!rst_n) tok_valid |-> (&tok_ready))
-    else $error("token while a router is not ready");
-
-    a_rd_closed :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_cmd_valid |-> (&read_closed))
-    else $error("bucket read before every store reported its close");
-
-    a_skip_source :
-    assert property (@(posedge clk) disable iff (!rst_n) skip_commit |-> full_seen)
-    else $error("skip without a full ring");
-
-    // ------------------------------------------------------------------------
-    // Barriers
-    // ------------------------------------------------------------------------
-    // Markers left by a link-domain reset are released without a barrier.
-    a_release_markers :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        mk_release |-> (&mk_valid) || link_in_reset || reset_seen_q)
-    else $error("markers released before every link stopped");
-
-    a_release_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) mk_release |-> !release_q)
-    else $error("release longer than one cycle");
-
-    a_toggle_at_release :
-    assert property (@(posedge clk) disable iff (!rst_n) toggle_ok)
-    else $error("barrier toggle without a release");
-
     // ------------------------------------------------------------------------
     // Link-domain reset during a barrier or flush
     // ------------------------------------------------------------------------
@@ -250,24 +238,29 @@ module ahs_readout_seq_chk #(
         end
     end
 
-    a_cancel_no_release :
-    assert property (@(posedge clk) disable iff (!rst_n) mk_release |-> !cancel_q)
-    else $error("markers released for a barrier cancelled by a link-domain reset");
-
-    a_reset_leave :
-    assert property (@(posedge clk) disable iff (!rst_n) leave_wait != LEAVE_BOUND)
-    else $error("barrier or flush still busy after a link-domain reset with the ring read out");
-
+    // ------------------------------------------------------------------------
+    // Assertions
+    // ------------------------------------------------------------------------
+    // Immediate forms for the formal tools, which take no concurrent
+    // properties. The close reports and probes are assumed by the proof of
+    // this unit and asserted in simulation only. The order proof leaves out
+    // the barrier, idle-follow and reset checks.
 `ifdef FORMAL
     always @(posedge clk) begin
         if (rst_n) begin
+            assert (!rd_cmd_valid || ((&read_closed) && read_lead[29]));
             assert (ring_ok);
             assert (!close_fire || (tok_seq == close_seq));
-            assert (!ring_load || (ring_fill == 30'd0));
+            assert (!ring_load || ((ring_fill == 30'd0) && load_ok));
             assert (!flush_count || (!flush_lead[29] && (flush_lead < SPAN)));
             assert (!tok_valid || (&tok_ready));
-            assert (!rd_cmd_valid || (&read_closed));
             assert (!skip_commit || full_seen);
+        end
+    end
+
+`ifndef SEQ_ORDER_ONLY
+    always @(posedge clk) begin
+        if (rst_n) begin
             assert (!mk_release || (&mk_valid) || link_in_reset || reset_seen_q);
             assert (!mk_release || !release_q);
             assert (toggle_ok);
@@ -276,6 +269,89 @@ module ahs_readout_seq_chk #(
             assert (leave_wait != LEAVE_BOUND);
         end
     end
+`endif
+`else
+
+    // ------------------------------------------------------------------------
+    // Read after close and store reports
+    // ------------------------------------------------------------------------
+    a_rd_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_cmd_valid |-> (&read_closed) && read_lead[29])
+    else $error("bucket %0d read before every store reported its close or at C", rd_cmd_seq);
+
+    a_close_report :
+    assert property (@(posedge clk) disable iff (!rst_n) &report_ok)
+    else $error("store close report out of order");
+
+    a_probe_window :
+    assert property (@(posedge clk) disable iff (!rst_n) &probe_ok)
+    else $error("probe finds a hit outside the window or while idle");
+
+    // ------------------------------------------------------------------------
+    // Window and pointers
+    // ------------------------------------------------------------------------
+    a_ring_window :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_ok)
+    else $error("close pointer outside P .. P + BUCKETS");
+
+    a_close_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n) close_fire |-> (tok_seq == close_seq))
+    else $error("close token is not for bucket C");
+
+    a_load_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_load |-> (ring_fill == 30'd0))
+    else $error("pointer load with closed buckets unread");
+
+    a_load_forward :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_load |-> load_ok)
+    else $error("pointer load moves C back");
+
+    a_flush_in_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flush_count |-> !flush_lead[29] && (flush_lead < SPAN))
+    else $error("flush target beyond the ring");
+
+    a_idle_follow :
+    assert property (@(posedge clk) disable iff (!rst_n) follow_ok)
+    else $error("idle close pointer trails the close target");
+
+    // ------------------------------------------------------------------------
+    // Tokens and skips
+    // ------------------------------------------------------------------------
+    a_tok_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) tok_valid |-> (&tok_ready))
+    else $error("token while a router is not ready");
+
+    a_skip_source :
+    assert property (@(posedge clk) disable iff (!rst_n) skip_commit |-> full_seen)
+    else $error("skip without a full ring");
+
+    // ------------------------------------------------------------------------
+    // Barriers
+    // ------------------------------------------------------------------------
+    // Markers left by a link-domain reset are released without a barrier.
+    a_release_markers :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mk_release |-> (&mk_valid) || link_in_reset || reset_seen_q)
+    else $error("markers released before every link stopped");
+
+    a_release_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) mk_release |-> !release_q)
+    else $error("release longer than one cycle");
+
+    a_toggle_at_release :
+    assert property (@(posedge clk) disable iff (!rst_n) toggle_ok)
+    else $error("barrier toggle without a release");
+
+    a_cancel_no_release :
+    assert property (@(posedge clk) disable iff (!rst_n) mk_release |-> !cancel_q)
+    else $error("markers released for a barrier cancelled by a link-domain reset");
+
+    a_reset_leave :
+    assert property (@(posedge clk) disable iff (!rst_n) leave_wait != LEAVE_BOUND)
+    else $error("barrier or flush still busy after a link-domain reset with the ring read out");
+
 `endif
 
 endmodule
@@ -305,9 +381,15 @@ bind ahs_readout_seq ahs_readout_seq_chk #(
     .tok_ready     (tok_ready),
     .close_valid   (close_valid),
     .close_seq_in  (close_seq_in),
+    .probe_valid   (probe_valid),
+    .newest_valid  (newest_valid),
+    .newest_seq    (newest_seq),
+    .occupied      (occupied),
+    .running       (running),
     .rd_cmd_valid  (rd_cmd_valid),
     .rd_cmd_seq    (rd_cmd_seq),
     .ring_load     (ring_load),
+    .ring_load_seq (ring_load_seq),
     .skip_commit   (skip_commit),
     .flush_count   (flush_count),
     .flush_lead    (flush_lead),

@@ -8,6 +8,10 @@ module ahs_seq_time_chk (
     input wire        clk,
     input wire        rst_n,
     input wire [29:0] read_seq,
+    input wire        epoch_start,
+    input wire        slice_issue,
+    input wire [29:0] slice_base,
+    input wire [ 7:0] slice_epoch,
     input wire        fifo_push,
     input wire        fifo_full,
     input wire        fifo_empty,
@@ -21,8 +25,63 @@ module ahs_seq_time_chk (
     wire        head_ok = fifo_empty || !head_lead[29];
 
     // ------------------------------------------------------------------------
-    // Epoch start table
+    // Slice labels
     // ------------------------------------------------------------------------
+    // Header epochs count modulo 256. The gap counts the epochs begun since
+    // the epoch of the last label began, where the reset state stands for a
+    // label of epoch 0 at base 0. While the gap stays below 256, a label's
+    // epoch steps by no more than the gap and keeps its base when it does
+    // not step.
+    logic [29:0] label_base;
+    logic [ 7:0] label_epoch;
+    logic [ 8:0] gap;
+    wire  [ 7:0] epoch_step = slice_epoch - label_epoch;
+    wire         label_ok = gap[8] ||
+        ((epoch_step <= gap[7:0]) && ((epoch_step != 8'd0) || (slice_base == label_base)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            label_base  <= 30'd0;
+            label_epoch <= 8'd0;
+            gap         <= 9'd0;
+        end else begin
+            if (slice_issue) begin
+                label_base  <= slice_base;
+                label_epoch <= slice_epoch;
+            end
+
+            if (gap[8]) begin
+                gap <= gap;
+            end else if (slice_issue) begin
+                gap <= gap - 9'(epoch_step) + 9'(epoch_start);
+            end else if (epoch_start) begin
+                gap <= gap + 9'd1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Assertions
+    // ------------------------------------------------------------------------
+    // Immediate forms for the formal tools, which take no concurrent
+    // properties. The order proof leaves out the start table check.
+`ifdef FORMAL
+    always @(posedge clk) begin
+        if (rst_n) begin
+            assert (!fifo_push || !fifo_full);
+            assert (!slice_issue || label_ok);
+        end
+    end
+
+`ifndef SEQ_ORDER_ONLY
+    always @(posedge clk) begin
+        if (rst_n) begin
+            assert (head_ok);
+        end
+    end
+`endif
+`else
+
     a_epoch_room :
     assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full)
     else $error("epoch start pushed into a full FIFO");
@@ -31,23 +90,25 @@ module ahs_seq_time_chk (
     assert property (@(posedge clk) disable iff (!rst_n) head_ok)
     else $error("read pointer passed a pending epoch start");
 
-`ifdef FORMAL
-    always @(posedge clk) begin
-        if (rst_n) begin
-            assert (!fifo_push || !fifo_full);
-            assert (head_ok);
-        end
-    end
+    a_label_order :
+    assert property (@(posedge clk) disable iff (!rst_n) slice_issue |-> label_ok)
+    else $error("slice label epoch %0d base %0d after epoch %0d base %0d", slice_epoch, slice_base,
+                label_epoch, label_base);
+
 `endif
 
 endmodule
 
 bind ahs_seq_time ahs_seq_time_chk u_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .read_seq  (read_seq),
-    .fifo_push (epoch_push),
-    .fifo_full (fifo_full),
-    .fifo_empty(fifo_empty),
-    .fifo_head (fifo_head)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .read_seq   (read_seq),
+    .epoch_start(epoch_start),
+    .slice_issue(slice_issue),
+    .slice_base (slice_base),
+    .slice_epoch(slice_epoch),
+    .fifo_push  (epoch_push),
+    .fifo_full  (fifo_full),
+    .fifo_empty (fifo_empty),
+    .fifo_head  (fifo_head)
 );
