@@ -175,6 +175,7 @@ module ahs_readout_seq #(
     wire [  AHS_SEQ_W-1:0] close_target;
     wire [  AHS_SEQ_W-1:0] target_lead;
     wire                   target_ahead;
+    wire [  AHS_SEQ_W-1:0] ahead_target;
     wire                   epoch_young;
     wire                   epoch_room;
     wire [  AHS_SEQ_W-1:0] slice_base;
@@ -220,10 +221,11 @@ module ahs_readout_seq #(
 
     // Straight after a sort-domain reset C is loaded rather than compared.
     // While R < L the close target lies below the epoch start, and the
-    // start itself is taken.
+    // start itself is taken. Otherwise C moves only to the target that was
+    // found ahead of it.
     assign start_moves   = (barrier_cmd_q == AHS_CMD_RUN_START) && !running_q;
     assign start_fresh   = epoch_young ? seq_base : close_target;
-    assign start_seq     = fresh_q ? start_fresh : (target_ahead ? close_target : close_q);
+    assign start_seq     = fresh_q ? start_fresh : (target_ahead ? ahead_target : close_q);
 
     // A link-domain reset cancels the barrier in progress
     assign link_cancel   = barrier_link_reset_q || link_in_reset;
@@ -300,6 +302,7 @@ module ahs_readout_seq #(
         .close_target  (close_target),
         .target_lead   (target_lead),
         .target_ahead  (target_ahead),
+        .ahead_target  (ahead_target),
         .epoch_young   (epoch_young),
         .seq_base      (seq_base),
         .epoch         (epoch),

@@ -30,6 +30,7 @@ module ahs_seq_time (
     output wire [29:0] close_target,
     output wire [29:0] target_lead,
     output wire        target_ahead,
+    output wire [29:0] ahead_target,
     output wire        epoch_young,
 
     // epochs
@@ -62,6 +63,7 @@ module ahs_seq_time (
     reg                    ref_young_q;
     reg  [  AHS_SEQ_W-1:0] target_q;
     reg                    target_ahead_q;
+    reg  [  AHS_SEQ_W-1:0] ahead_target_q;
 
     reg  [  AHS_SEQ_W-1:0] base_q;
     reg  [AHS_EPOCH_W-1:0] epoch_q;
@@ -103,7 +105,9 @@ module ahs_seq_time (
     // One subtraction or addition per stage: R, R - L, CT, then CT against C.
     // The arithmetic shift of R - L is its floor division by four. R < L is
     // taken from the borrow of the same subtraction, because a range test on
-    // R - L would also match R just below 2^32.
+    // R - L would also match R just below 2^32. CT is kept with its compare,
+    // and loads take that copy: a LATENESS raise can drop CT below C in the
+    // next cycle, and loading the newer CT would move C back.
     wire [AHS_TIME_W:0] ref_late;
 
     assign ref_late    = {1'b0, ref_q} - {{(AHS_TIME_W + 1 - AHS_LATE_W) {1'b0}}, cfg_lateness};
@@ -118,6 +122,7 @@ module ahs_seq_time (
             ref_young_q    <= 1'b0;
             target_q       <= {AHS_SEQ_W{1'b0}};
             target_ahead_q <= 1'b0;
+            ahead_target_q <= {AHS_SEQ_W{1'b0}};
         end else begin
             tick_run_q     <= {tick_run_q[TICK_RUN_W-2:0], tick_valid};
             ref_q          <= tick - offset_q;
@@ -126,6 +131,7 @@ module ahs_seq_time (
             ref_young_q    <= ref_late[AHS_TIME_W];
             target_q       <= base_q + ref_late_q;
             target_ahead_q <= !target_lead[AHS_SEQ_W-1] && (target_lead != {AHS_SEQ_W{1'b0}});
+            ahead_target_q <= target_q;
         end
     end
 
@@ -210,6 +216,7 @@ module ahs_seq_time (
     assign offset_stale = offset_stale_q;
     assign close_target = target_q;
     assign target_ahead = target_ahead_q;
+    assign ahead_target = ahead_target_q;
     assign epoch_young  = ref_young_q;
     assign seq_base     = base_q;
     assign epoch        = epoch_q;
