@@ -222,10 +222,14 @@ module ahs_tf_track_out #(
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             m_axis_tvalid <= 1'b0;
+            m_axis_tlast  <= 1'b0;
+            m_axis_tuser  <= AHS_TF_BEAT_DATA;
             out_credit    <= 1'b0;
         end else begin
             if (beat_load) begin
                 m_axis_tvalid <= 1'b1;
+                m_axis_tlast  <= (head_kind == AHS_TF_KIND_TRAILER);
+                m_axis_tuser  <= beat_user;
             end else if (m_axis_tready) begin
                 m_axis_tvalid <= 1'b0;
             end
@@ -236,8 +240,6 @@ module ahs_tf_track_out #(
     always @(posedge clk) begin
         if (beat_load) begin
             m_axis_tdata <= beat_data;
-            m_axis_tuser <= beat_user;
-            m_axis_tlast <= (head_kind == AHS_TF_KIND_TRAILER);
         end
     end
 
