@@ -163,7 +163,14 @@ module ahs_tf_hit_store #(
     generate
         for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_slot_flags
             assign slot_free[gs] = (state_q[gs] == SLOT_FREE);
-            assign slot_release[gs] = (state_q[gs] == SLOT_DONE) && !hold_q[gs] && !pending_q[gs];
+            localparam [1:0] SLOT = gs;
+
+            // Freed at this edge: a finished step that no successor reads,
+            // a step ending now with none, or the slot of B - 1 when step B
+            // ends
+            assign slot_release[gs] = !pending_q[gs] && (((state_q[gs] == SLOT_DONE) && !hold_q[gs])
+                || (sd_valid && (sd_slot == SLOT) && !hold_q[gs])
+                || (sd_valid && adjacent_q[sd_slot] && (prev_slot_q[sd_slot] == SLOT)));
         end
     endgenerate
 
@@ -179,7 +186,9 @@ module ahs_tf_hit_store #(
         end
     end
 
-    assign st_slot_ready  = |slot_free;
+    // A slot freed at this edge counts as free, because a start that the
+    // receiver issues now reaches the store only after the geometry stages
+    assign st_slot_ready  = |(slot_free | slot_release);
     assign loading        = (state_q[load_slot_q] == SLOT_LOADING);
     assign drained        = &idle_history_q;
     assign start_adjacent = gs_start_adjacent && pending_q[last_slot_q];
@@ -206,13 +215,6 @@ module ahs_tf_hit_store #(
             last_slot_q  <= 2'd0;
             alloc_hint_q <= 2'd0;
         end else begin
-            // release
-            for (s = 0; s < SLOTS; s = s + 1) begin
-                if (slot_release[s]) begin
-                    state_q[s] <= SLOT_FREE;
-                end
-            end
-
             // slice start, end and discard
             if (gs_start) begin
                 state_q[alloc_slot] <= SLOT_LOADING;
@@ -251,6 +253,13 @@ module ahs_tf_hit_store #(
 
             if (drained) begin
                 pending_q <= {SLOTS{1'b0}};
+            end
+
+            // release, after the step end that it may follow
+            for (s = 0; s < SLOTS; s = s + 1) begin
+                if (slot_release[s]) begin
+                    state_q[s] <= SLOT_FREE;
+                end
             end
         end
     end

@@ -28,7 +28,8 @@ module ahs_tf_hit_store_chk #(
     input wire [ 8:0] slot_states,
     input wire [ 2:0] slot_release,
     input wire        loading,
-    input wire        drained
+    input wire        drained,
+    input wire        alloc_free
 );
 
     // verilog_format: off
@@ -78,17 +79,6 @@ module ahs_tf_hit_store_chk #(
     reg [1:0] steps_after_end;
 
     // A slot code 3'b100 marks no slot
-    always @(*) begin
-        read_by_step = 3'b000;
-        for (s = 0; s < SLOTS; s = s + 1) begin
-            if (s < steps_q) begin
-                read_by_step[step_slot_q[s][1:0]] = 1'b1;
-                if (!step_prev_q[s][2]) begin
-                    read_by_step[step_prev_q[s][1:0]] = 1'b1;
-                end
-            end
-        end
-    end
 
     always @(*) begin
         for (s = 0; s < SLOTS; s = s + 1) begin
@@ -106,6 +96,19 @@ module ahs_tf_hit_store_chk #(
         if (sq_take) begin
             step_slot_next[steps_after_end] = {1'b0, sq_slot};
             step_prev_next[steps_after_end] = sq_adjacent ? {1'b0, sq_prev_slot} : 3'b100;
+        end
+    end
+
+    // Slots that steps still read after this edge
+    always @(*) begin
+        read_by_step = 3'b000;
+        for (s = 0; s < SLOTS; s = s + 1) begin
+            if (s < {30'd0, steps_after_end} + {31'd0, sq_take}) begin
+                read_by_step[step_slot_next[s][1:0]] = 1'b1;
+                if (!step_prev_next[s][2]) begin
+                    read_by_step[step_prev_next[s][1:0]] = 1'b1;
+                end
+            end
         end
     end
 
@@ -128,6 +131,7 @@ module ahs_tf_hit_store_chk #(
     wire [2:0] slot_done = {
         slot_states[8:6] == SLOT_DONE, slot_states[5:3] == SLOT_DONE, slot_states[2:0] == SLOT_DONE
     };
+    wire [2:0] slot_ending = sd_valid ? (3'b001 << sd_slot) : 3'b000;
     wire [2:0] state_taken = slot_states[3*sq_slot+:3];
     wire [2:0] state_prev = slot_states[3*sq_prev_slot+:3];
     wire [2:0] state_ended = slot_states[3*sd_slot+:3];
@@ -142,7 +146,12 @@ module ahs_tf_hit_store_chk #(
     // Slice events from the geometry lanes
     // ------------------------------------------------------------------------
     a_start_with_free_slot :
-    assert property (@(posedge clk) disable iff (!checking) gs_start |-> st_slot_ready);
+    assert property (@(posedge clk) disable iff (!checking) gs_start |-> alloc_free);
+
+    // A slot announced as ready is free by the time a start can reach the
+    // store, two geometry stages after the receiver saw it
+    a_ready_is_free_next :
+    assert property (@(posedge clk) disable iff (!checking) st_slot_ready && !gs_start |=> alloc_free);
 
     a_one_event_per_clock :
     assert property (@(posedge clk) disable iff (!checking)
@@ -174,8 +183,8 @@ module ahs_tf_hit_store_chk #(
     a_no_release_while_read :
     assert property (@(posedge clk) disable iff (!checking) (slot_release & read_by_step) == 3'b000);
 
-    a_release_after_done :
-    assert property (@(posedge clk) disable iff (!checking) (slot_release & ~slot_done) == 3'b000);
+    a_release_after_step :
+    assert property (@(posedge clk) disable iff (!checking) (slot_release & ~(slot_done | slot_ending)) == 3'b000);
 
     // Every slot is free once the receiver has drained and the step units
     // have nothing left
@@ -214,5 +223,6 @@ bind ahs_tf_hit_store ahs_tf_hit_store_chk #(
     .slot_states    ({state_q[2], state_q[1], state_q[0]}),
     .slot_release   (slot_release),
     .loading        (loading),
-    .drained        (drained)
+    .drained        (drained),
+    .alloc_free     (slot_free[alloc_slot])
 );
