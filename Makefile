@@ -57,7 +57,7 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 # Lint: every shipped build
 # ----------------------------------------------------------------------------
-lint:
+lint: tf-lint
 	@for build in $(BUILDS); do \
 	  echo "lint: $$build"; \
 	  verilator --lint-only -Wall $(WAIVERS) -f $(RTL_F) $(MACRO_PORTS) --top-module $(TOP) \
@@ -77,7 +77,7 @@ params-of:
 # ----------------------------------------------------------------------------
 # Elaboration check: no latch, loop, undriven or multiply driven net
 # ----------------------------------------------------------------------------
-elab:
+elab: tf-elab
 	@mkdir -p $(BUILD)/elab
 	@for build in $(BUILDS); do \
 	  log=$(BUILD)/elab/$$(tr ',=' '__' <<< $$build).log; \
@@ -89,7 +89,7 @@ elab:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: test-header test-unit test-top test-random test-ends
+test: test-header test-unit test-top test-random test-ends tf-test
 
 $(BUILD)/sim/all.f: $(RTL_F) $(TB_F) $(SVA)
 	@mkdir -p $(@D)
@@ -308,15 +308,16 @@ mutants:
 	KNOWN_SURVIVORS="$(KNOWN_SURVIVORS)" bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANTS)
 
 # One mutant's test in the simulator; run.sh calls it inside the copy
-mutant-test: $(BUILD)/sim/all.f
-	@case "$(MUTANT_TEST)" in \
+mutant-test: $(BUILD)/sim/all.f $(TF_SIM)/all.f
+	@test=$(MUTANT_TEST); case "$(MUTANT_TEST)" in \
 	  unit:*) name=$${MUTANT_TEST#unit:}; \
 	          entry=$$(tr ' ' '\n' <<< "$(UNITS)" | grep "^$$name:"); \
 	          IFS=: read -r name list top <<< "$$entry";; \
+	  tf:*)   list=$(TF_SIM)/all.f; top=tb_tf_top; test=$${MUTANT_TEST#tf:};; \
 	  *)      list=$(BUILD)/sim/all.f; top=tb_top;; \
 	esac; \
 	$(call sim_elab,$$list,$$top,$(BUILD)/mutant.elab.log) || { echo MUTANT-BUILD-ERROR; exit 1; }; \
-	$(call sim_run,$$list,$$top,$(SEED),+TEST=$(MUTANT_TEST) +SEED=$(SEED),$(BUILD)/mutant.log); status=$$?; \
+	$(call sim_run,$$list,$$top,$(SEED),+TEST=$$test +SEED=$(SEED),$(BUILD)/mutant.log); status=$$?; \
 	tail -2 $(BUILD)/mutant.log; \
 	[ $$status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' $(BUILD)/mutant.log
 
