@@ -82,11 +82,27 @@ reset_first_cycle   A transfer at each port in the first cycle after each
 reset_link_barrier  Link-domain reset while a DRAIN barrier is in progress
 close_race          Hits meeting the close of their bucket on every link, with
                     sort clock jitter
+close_burst         Aligned 16-hit frames on every link ending 2 to 40 ticks
+                    before their bucket closes, hits meeting the close at the
+                    router's second check
 six_ts_reset        Six timestamp resets under a stalled output, an epoch that
                     closes no bucket, a sixth pending epoch that waits
 ts_reset_burst      Five timestamp resets 400 ns apart behind a stalled output,
                     hits recorded two epochs back, fifo overflow behind a
                     waiting barrier
+ts_reset_cancel     TS_RESET cancelled by a link-domain reset before its
+                    barrier, header epochs of the runs and resets after it
+lateness_full       LATENESS raised while the ring is full and closes are
+                    overdue, then lowered, skip after the release
+skip_no_target      LATENESS raised while the ring is full and closes are
+                    overdue, skip check without a target ahead, closing
+                    resumed one bucket at a time
+token_wait          TS_RESET barriers right behind aligned 16-hit frames on
+                    one bank, flush tokens waiting for a busy router
+start_after_reset   RUN_START barriers right after a link-domain reset and a
+                    sort-domain reset
+reset_sort_overflow Overflow drops behind a stalled output lost with a
+                    sort-domain reset
 stat_clear          Statistics cleared per link between two runs
 stat_clear_run      Statistics cleared during runs, also in a cycle with events
 link_enable         A link disabled between two runs, relock once enabled
@@ -140,10 +156,10 @@ The cover points, and the tests that hit them at seed 1, are listed below.
      - faults, lock_cfg, lock_verify, stat_clear, unlock_run
    * - c_drop_sync
      - A run-input frame with hits ends as sync (3.3)
-     - faults, lock_cfg, unlock_run
+     - faults, lock_cfg, start_after_reset, unlock_run
    * - c_drop_fifo_overflow
      - A run-input frame with hits ends as fifo overflow (3.3)
-     - reset_first_cycle, reset_link_held, reset_sort
+     - reset_first_cycle, reset_link_held, reset_sort, ts_reset_burst
    * - c_drop_masked
      - A forwarded hit is dropped as masked (4)
      - filters
@@ -152,43 +168,43 @@ The cover points, and the tests that hit them at seed 1, are listed below.
      - filters, stat_clear_run
    * - c_drop_late
      - A hit is late at the window check (7.3)
-     - close_race, corners, epoch_align, faults, reset_first_cycle, reset_link and 8 more
+     - close_burst, close_race, corners, epoch_align, faults, lateness_full and 15 more
    * - c_drop_late_recheck
      - A hit is late at the second check, after the close of its bucket (7.3)
-     - tb_store
+     - close_burst, skip_no_target, tb_store
    * - c_drop_early
      - A hit is early (7.3)
-     - alias, barrier_busy, long_bp, skip_hold
+     - alias, barrier_busy, lateness_full, long_bp, skip_hold, skip_no_target and 1 more
    * - c_drop_quota
      - A hit is dropped as quota (10)
      - corners
    * - c_drop_overflow
      - A hit is dropped as overflow (10)
-     - corners
+     - corners, reset_sort_overflow
    * - c_late_old_epoch
      - A hit of a frame with the wrong epoch bit reaches the window check (3.5)
-     - epoch_align, faults, reset_first_cycle, reset_link, reset_link_held, reset_sort_drain and 4 more
+     - epoch_align, faults, reset_first_cycle, reset_link, reset_link_held, reset_sort_drain and 7 more
    * - c_late_time_invalid
      - A hit reaches the window check while the time base is invalid (12.3)
      - time_invalid
    * - c_run_start_traffic
      - RUN_START accepted while idle, under full traffic
-     - reset_first_cycle, reset_link, reset_link_held, run_ctrl, time_invalid
+     - reset_first_cycle, reset_link, reset_link_held, run_ctrl, start_after_reset, time_invalid and 1 more
    * - c_ts_reset_traffic
      - TS_RESET accepted while running, under full traffic
-     - run_ctrl, two_ts_reset_bp, wrap31, wrap32
+     - run_ctrl, token_wait, ts_reset_burst, ts_reset_cancel, two_ts_reset_bp, wrap31 and 1 more
    * - c_drain_traffic
      - DRAIN accepted while running, under full traffic
-     - alias, enable_idle, faults, filters, latency, latency_aligned and 17 more
+     - alias, enable_idle, faults, filters, latency, latency_aligned and 23 more
    * - c_illegal_traffic
      - RUN_START while running or DRAIN while idle, under full traffic
      - run_ctrl
    * - c_link_reset_traffic
      - Link-domain reset alone in mid-traffic
-     - reset_first_cycle, reset_link, reset_link_held
+     - reset_first_cycle, reset_link, reset_link_held, ts_reset_cancel
    * - c_sort_reset_traffic
      - Sort-domain reset alone in mid-traffic
-     - reset_first_cycle, reset_sort
+     - reset_first_cycle, reset_sort, start_after_reset
    * - c_link_reset_first_command
      - run_cmd_valid high in the first link cycle after a link-domain reset
      - reset_first_cycle
@@ -200,28 +216,28 @@ The cover points, and the tests that hit them at seed 1, are listed below.
      - reset_first_cycle
    * - c_ring_full
      - C reaches P + BUCKETS (8.3)
-     - barrier_busy, long_bp, skip_hold
+     - barrier_busy, lateness_full, long_bp, skip_hold, skip_no_target, ts_reset_burst
    * - c_skip
      - An empty stretch is skipped (8.3)
-     - long_bp
+     - lateness_full, long_bp
    * - c_skip_undo
      - The skip check finds a hit in a bank, and closing resumes one bucket at a time (8.3)
      - skip_hold
    * - c_output_stall_1000
      - A beat waits 1,000 consecutive sort clocks with m_axis_tready low
-     - alias, barrier_busy, long_bp, reset_link_barrier, reset_sort_drain, six_ts_reset and 2 more
+     - alias, barrier_busy, lateness_full, long_bp, reset_link_barrier, reset_sort_drain and 5 more
    * - c_flush_after_link_reset
      - The flush after a link-domain reset starts (12.1)
-     - epoch_align, reset_first_cycle, reset_link, reset_link_held
+     - epoch_align, reset_first_cycle, reset_link, reset_link_held, ts_reset_cancel
    * - c_wrap_previous_lap
      - A hit is placed in the 2048-tick lap before that of R (7.1)
-     - alias, close_race, corners, faults, latency, latency_aligned and 19 more
+     - alias, close_burst, close_race, corners, faults, latency and 25 more
    * - c_wrap_next_lap
      - A hit up to 16 ticks ahead of R is placed in the next lap (7.1)
      - unwrap_race
    * - c_close_meets_hit
      - A hit reaches its bank in the cycle the close token of its bucket is taken (7.3)
-     - tb_store
+     - close_burst, skip_no_target, tb_store
    * - c_unlock_mid_frame
      - A symbol-error run that began inside a frame unlocks the link (3.4)
      - enable_idle, faults, lock_cfg, lock_verify
@@ -230,16 +246,28 @@ The cover points, and the tests that hit them at seed 1, are listed below.
      - uc2, unlock_run
    * - c_alias_unread
      - An early hit has the ring index of a closed, unread bucket
-     - alias, barrier_busy, long_bp, skip_hold
+     - alias, barrier_busy, lateness_full, long_bp, skip_hold, skip_no_target and 1 more
    * - c_quota_meets_full
      - A hit meets its quota and a full bucket together (10)
      - corners, tb_store
    * - c_quota_forward
      - Two hits for one bank and bucket in consecutive router cycles
-     - alias, corners, enable_idle, faults, filters, latency and 22 more
-
-The points c_close_meets_hit and c_drop_late_recheck are hit in the unit
-testbench only, so the race they mark is a gap of section 5 at the top level.
+     - alias, close_burst, corners, enable_idle, faults, filters and 29 more
+   * - c_full_target_back
+     - The close target falls back to C or below while the ring is full and
+       closes were overdue (8.3, 11.2)
+     - lateness_full, skip_no_target
+   * - c_skip_no_target
+     - The skip check after a full ring finds no close target ahead of C (8.3)
+     - skip_no_target
+   * - c_token_wait
+     - A flush close, or a load or probe token, waits for a router without
+       room (6.4, 8.4)
+     - alias, enable_idle, faults, filters, latency, latency_aligned and 28 more
+   * - c_start_after_reset
+     - A RUN_START barrier is taken within 16 sort clocks of the time base
+       becoming steady after a reset (12.2, 12.5)
+     - reset_sort_overflow, start_after_reset, wrap_sort_reset
 
 4 Coverage Figures
 ==================
@@ -265,8 +293,8 @@ transaction-level targets.
 
 The target is 90 % of lines and 90 % of branches over the whole design. The
 figures per unit are listed below, as ``make coverage`` reported them at
-seed 1 from 37 top-level tests, their runs from a random start state and the
-two unit testbenches, 76 runs in all.
+seed 1 from 45 top-level tests, their runs from a random start state and the
+two unit testbenches, 92 runs in all.
 
 =================== =============== ======== ================ ========
 Unit                Lines hit       Line %   Branches hit     Branch %
@@ -280,18 +308,18 @@ ahs_hit_filter      21 of 21        100.0    7 of 7           100.0
 ahs_link_cdc        42 of 42        100.0    16 of 16         100.0
 ahs_link_regs       107 of 107      100.0    65 of 65         100.0
 ahs_link_rx         214 of 214      100.0    97 of 97         100.0
-ahs_readout_seq     214 of 216      99.1     114 of 119       95.8
+ahs_readout_seq     216 of 216      100.0    115 of 116       99.1
 ahs_reset_sync      7 of 7          100.0    2 of 2           100.0
 ahs_run_ctrl        61 of 61        100.0    23 of 23         100.0
 ahs_seq_read        64 of 64        100.0    27 of 27         100.0
-ahs_seq_time        52 of 52        100.0    21 of 21         100.0
+ahs_seq_time        54 of 54        100.0    21 of 21         100.0
 ahs_slice_packer    281 of 281      100.0    95 of 95         100.0
 ahs_sp_ram          8 of 8          100.0    4 of 4           100.0
 ahs_sync_bit        7 of 7          100.0    2 of 2           100.0
 ahs_tick_sync       30 of 30        100.0    9 of 9           100.0
 ahs_ts_ext          66 of 66        100.0    25 of 25         100.0
 ahs_xing_ctrl       89 of 89        100.0    32 of 32         100.0
-Total               1800 of 1802    99.9     755 of 760       99.3
+Total               1804 of 1804    100.0    756 of 757       99.9
 =================== =============== ======== ================ ========
 
 The exclusions are kept with their reasons in ``dv/coverage/exclusions.tsv``
@@ -342,13 +370,26 @@ exclusions are listed below.
      - flush clamp
      - Hits are stored only below P + BUCKETS and C is never below P, so a
        flush never spans BUCKETS buckets and the clamp never acts.
+   * - ahs_readout_seq
+     - request pending at the skip check
+     - The skip check follows SKIP_WAIT, which follows RUN, and neither of
+       them issues a token request, so no request is pending there.
+   * - ahs_readout_seq
+     - request pending at the flush probe
+     - The flush probe follows IDLE, RUN or FLUSH_EMPTY, and every state
+       that issues a token request stays until it has gone out, so no
+       request is pending there.
+   * - ahs_readout_seq
+     - request pending at the pointer load
+     - The pointer load follows SETTLE, which follows ADOPT or EPOCH, and
+       none of them issues a token request, so no request is pending there.
 
 5 Gaps
 ======
 
 The behaviour below is not reached at seed 1, so its lines, branches or
 cover points are missed. Each row gives the stimulus at the ports that would
-reach it.
+reach it, or why none is known.
 
 .. list-table::
    :header-rows: 1
@@ -357,26 +398,13 @@ reach it.
    * - Behaviour
      - Stimulus
      - Section
-   * - A hit that passes the first window check and meets the close of its
-       own bucket at the bank, at the top level (c_close_meets_hit and
-       c_drop_late_recheck are hit in tb_store only)
-     - Not produced by close_race, corners or unwrap_race. Hits of bucket C
-       held in front of their bank when C closes, for example while the
-       bank takes a burst of committed 16-hit frames on all its links
-     - 7.3
-   * - A full ring whose close target falls back
-     - LATENESS raised while the ring is full and closes are overdue, then
-       the output released
-     - 8.3, 11.2
-   * - A sequencer step that waits for a bank
-     - A barrier, a flush or the end of a full-ring stall while a bank takes
-       a burst of committed 16-hit frames on all its links with a bucket
-       read pending
-     - 6.4, 8.2
-   * - A RUN_START barrier right after a reset
-     - RUN_START completing within a few sort clocks of the time base
-       becoming valid after a reset of either domain
-     - 8.5, 12.2
+   * - A RUN_START barrier that waits in SETTLE for a steady time base
+       (the else arm of the tick_steady test in ahs_readout_seq)
+     - None known with the nominal clocks. After a reset of either domain
+       the time base is steady 8 sort clocks after the crossing is released,
+       while the RUN_START markers reach the sequencer 14 sort clocks after
+       it in start_after_reset, and SETTLE adds 6 more.
+     - 12.2
 
 6 Formal Proofs
 ===============
