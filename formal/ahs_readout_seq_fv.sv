@@ -9,7 +9,6 @@ module ahs_readout_seq_fv #(
     input wire                clk,
     input wire                rst_n,
     input wire                link_in_reset,
-    input wire [        31:0] tick,
     input wire [   LINKS-1:0] mk_valid,
     input wire [ LINKS*2-1:0] mk_cmd,
     input wire [LINKS*32-1:0] mk_offset,
@@ -44,20 +43,6 @@ module ahs_readout_seq_fv #(
         if (rst_n && started_q) begin
             assume (&ahs_readout_seq.u_chk.report_ok);
             assume (&ahs_readout_seq.u_chk.probe_ok);
-        end
-    end
-
-    // Link time steps by at most one tick a sort clock
-    reg  [31:0] tick_q;
-    wire [31:0] tick_step = tick - tick_q;
-
-    always @(posedge clk) begin
-        tick_q <= tick;
-    end
-
-    always @(*) begin
-        if (started_q) begin
-            assume (tick_step <= 32'd1);
         end
     end
 
@@ -247,7 +232,6 @@ bind ahs_readout_seq ahs_readout_seq_fv #(
     .clk          (clk),
     .rst_n        (rst_n),
     .link_in_reset(link_in_reset),
-    .tick         (tick),
     .mk_valid     (mk_valid),
     .mk_cmd       (mk_cmd),
     .mk_offset    (mk_offset),

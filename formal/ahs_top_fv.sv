@@ -74,12 +74,19 @@ module ahs_top_fv #(
         primed_q  <= started_q;
     end
 
-    // Sort reset at start only, link domain never in reset
+    // Sort reset at start only, link domain never in reset. The reset
+    // synchronizer is cut, and the sort domain leaves reset after the first
+    // cycle rather than three cycles after the pin.
     always @(*) begin
         if (!primed_q) begin
             assume (!sort_rst_n);
         end else begin
             assume (sort_rst_n);
+        end
+        if (!started_q) begin
+            assume (!sort_rst_sync_n);
+        end else begin
+            assume (sort_rst_sync_n);
         end
         assume (!sort_xing_hold);
         assume (!sort_xing_clear);
@@ -387,11 +394,25 @@ module ahs_top_fv #(
 
 
 `ifdef REACH
-    // Steps of a slice that the bounded depth must reach
+    // The witness search is narrowed to one link, time moving every cycle
+    // and the packer always ready. A trace found so is a trace of the
+    // environment above.
+    always @(*) begin
+        if (started_q) begin
+            assume (sort_tick == tick_q + 32'd1);
+        end
+        assume (&lane_ready);
+        assume (desc_ready);
+        assume (!ext_valid[1]);
+    end
+
+    // Steps of a slice that the bounded depth must reach, up to the tracked
+    // hit taken by the packer
     always @(*) begin
         if (sort_rst_sync_n) begin
             cover (rd_cmd_valid);
             cover (desc_take);
+            cover (track_out_now != 2'd0);
         end
     end
 `endif

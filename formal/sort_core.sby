@@ -1,23 +1,29 @@
 [tasks]
 accounting
+deep
 reach
 
 [options]
 timeout 400
 accounting: mode bmc
-accounting: depth 26
+accounting: depth 23
+deep: mode bmc
+deep: depth 27
+deep: timeout 3600
 reach: mode cover
-reach: depth 26
+reach: depth 27
 
 [engines]
 smtbmc yices
 
 [script]
 accounting: read_slang -D FORMAL --top ahs_top -G LINKS=2 -G BANKS=2 -G BUCKETS=8 -G SLOTS=4 -f rtl/ahs.f formal/ahs_top_fv.sv
+deep: read_slang -D FORMAL --top ahs_top -G LINKS=2 -G BANKS=2 -G BUCKETS=8 -G SLOTS=4 -f rtl/ahs.f formal/ahs_top_fv.sv
 reach: read_slang -D FORMAL -D REACH --top ahs_top -G LINKS=2 -G BANKS=2 -G BUCKETS=8 -G SLOTS=4 -f rtl/ahs.f formal/ahs_top_fv.sv
 hierarchy -top ahs_top
 proc
-# cut points: crossings, time synchronizer, filters, extenders, registers, packer
+# cut points: reset synchronizer, crossings, time synchronizer, filters, extenders, registers, packer
+cutpoint w:sort_rst_sync_n
 cutpoint w:ext_valid w:ext_seq w:ext_entry w:mk_valid w:mk_cmd w:mk_offset
 cutpoint w:ev_masked w:ev_range w:ev_late_ext w:ev_early
 cutpoint w:sort_tick w:sort_tick_valid w:sort_tick_jump
@@ -30,4 +36,3 @@ prep -top ahs_top
 [files]
 rtl
 formal
-
