@@ -89,7 +89,7 @@ elab: tf-elab
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: test-header test-unit test-top test-random test-ends tf-test
+test: test-header test-unit test-top test-random test-ends tf-test chain-test
 
 $(BUILD)/sim/all.f: $(RTL_F) $(TB_F) $(SVA)
 	@mkdir -p $(@D)
@@ -275,6 +275,37 @@ tf-synth:
 	@grep -m1 -E '^ +[0-9]+ +[0-9.]+ cells' $(TF_SYN_DIR)/cells.rpt | awk '{print "cells:", $$1, "area:", $$2}'
 
 # ----------------------------------------------------------------------------
+# Chained test: the sorter's slices into the track finder
+# ----------------------------------------------------------------------------
+CHAIN_F          := dv/chain/chain.f
+CHAIN_TESTS      := chain
+
+# Failing tests kept in the suite; each one is listed in the README
+CHAIN_KNOWN_FAIL :=
+
+CHAIN_SIM        = $(BUILD)/chain
+CHAIN_SOURCES    = $(shell cat $(RTL_F) $(TF_RTL_F) $(CHAIN_F) | grep -v '^+') $(SVA) $(TF_SVA) $(MACRO_MODEL)
+CHAIN_VERILATED  = $(CHAIN_SIM)/verilator/Vtb_chain
+
+.PHONY: chain-test
+
+# Both RTL lists name the reset synchronizer and the dual-clock RAM, so every
+# line is kept once.
+$(CHAIN_SIM)/all.f: $(RTL_F) $(TF_RTL_F) $(SVA) $(TF_SVA) $(CHAIN_F)
+	@mkdir -p $(@D)
+	( cat $(RTL_F) $(TF_RTL_F); echo $(MACRO_MODEL); printf '%s\n' $(SVA) $(TF_SVA); cat $(CHAIN_F) ) \
+	  | awk '!seen[$$0]++' > $@
+
+$(CHAIN_VERILATED): $(CHAIN_SIM)/all.f $(CHAIN_SOURCES)
+	$(VERILATOR_SIM) -f $(CHAIN_SIM)/all.f --top-module tb_chain --Mdir $(@D) -o $(@F) \
+	    > $(CHAIN_SIM)/verilator.build.log 2>&1 || (tail -40 $(CHAIN_SIM)/verilator.build.log; exit 1)
+
+chain-test: $(CHAIN_SIM)/all.f $(CHAIN_VERILATED)
+	@BUILD=$(CHAIN_SIM) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(CHAIN_KNOWN_FAIL)" COVERAGE_DIR=$(CHAIN_SIM)/coverage \
+	  SIM_CMD="$(call sim_cmd,$(CHAIN_SIM)/all.f,tb_chain)" \
+	  VERILATED=$(CHAIN_VERILATED) bash dv/regress.sh $(CHAIN_TESTS)
+
+# ----------------------------------------------------------------------------
 # Coverage of the RTL from the Verilator runs of make test
 # ----------------------------------------------------------------------------
 # Each run's data must exist and be newer than the binary that wrote it. A
@@ -327,7 +358,7 @@ mutant-test: $(BUILD)/sim/all.f $(TF_SIM)/all.f
 # ----------------------------------------------------------------------------
 FORMAL_PROOFS := store:fill store:count store:progress router_track:formal_build router_track:two_lanes \
                  xing_reset:single xing_reset:overlap xing_reset:settle sort_core:accounting \
-                 sort_core:reach
+                 sort_core:reach seq:time seq:read seq:control
 
 .PHONY: formal
 formal:
