@@ -1,0 +1,252 @@
+=======================
+Track Finder Test Plan
+=======================
+
+1 Verification Environment
+==========================
+
+The track finder (``ahs_tf_top``) is verified at the top level by one
+module-based SystemVerilog testbench, ``dv/tf/tb/tb_tf_top.sv``. A slice
+source drives the input stream, an AXI4-Stream sink takes the track packets
+with held or random backpressure, and the APB4 master of the sorter's
+testbench reaches the registers. A monitor passes every beat that the input
+accepts to a transaction-level reference model, which is written from the
+Track Finder Interface Specification alone. Each packet that leaves is
+compared with the model's prediction for its step, and every track in it is
+checked again against double precision. The bound checkers in
+``rtl/tf/sva`` are compiled into every run, and a failed assertion fails the
+test.
+
+Every test ends with the line ``N passed, M failed``. A test passes when M is
+zero and the simulator exits without an error. A cycle watchdog (400,000
+clocks unless ``+WATCHDOG`` sets another) fails a test that hangs. Tests are
+chosen with ``+TEST=name`` and seeded with ``+SEED=n``, and the parameters
+LINKS, H and OUT_DEPTH of ``tb_tf_top`` are set with ``-G``.
+
+The make targets that run the plan are listed below. Each uses its own
+folder under ``$(BUILD)/tf``.
+
+=============== ==============================================================
+Target          Runs
+=============== ==============================================================
+tf-test         The three targets below
+tf-test-top     Every test of section 4 in the four-state simulator and in
+                Verilator, seed 1
+tf-test-random  Every test again from a random start state of the design in
+                Verilator, and six of them (smoke, rate, format, epoch,
+                reset, corners) also in the four-state simulator
+tf-test-ends    rate and corners at H = 16 and 64, LINKS = 4 and 16 and
+                OUT_DEPTH = 32 and 128, in both simulators, one Verilator
+                binary per build
+=============== ==============================================================
+
+2 Reference Model
+=================
+
+2.1 Prediction
+--------------
+
+The model (``dv/tf/model/ahs_tf_model_pkg.sv``) keeps the receiver's three
+states and applies the format checks in the order of the specification, so
+it predicts every discarded slice and its format counter. An accepted slice
+becomes a step record with its header fields, the adjacency of section 4.1,
+its stored hits by layer with the capacity H, its store and unused-link
+drops, and a copy of the geometry table. From the records of a step and of
+the step before it, the model forms the seeds, the matches of section 6.1,
+the pairs in the order of section 6.2 with the CAND_MAX cap, the integer fit
+of section 7 and the cuts. It predicts the header, the set of track beats
+and the trailer of every packet bit for bit, and every counter of section
+9.3.
+
+2.2 Outcomes left free
+----------------------
+
+Where the specification allows more than one outcome, the checker accepts
+exactly the allowed ones:
+
+* Track beats are compared as a multiset, so their order in a packet is
+  free.
+* Every settings write (windows, cuts, CAND_MAX, CTRL.CHARGE) opens a new
+  set of values. A step may use a set only if its write completed before the
+  packet header of the step left the output, and it must use it if the
+  write completed before the step's slice header was accepted. The checker
+  takes the first set in that range that matches the packet, and later steps
+  never go back to an older set.
+* A counter cleared while steps run must read no less than the events of
+  steps whose slice header was accepted after the clear, and no more than
+  the events of steps whose packet had not left before the clear began.
+
+Counters are otherwise compared exactly, at points where the input is
+drained, the block is disabled and idle, and every packet has been checked.
+
+2.3 Double-precision check
+--------------------------
+
+``dv/tf/model/ahs_tf_accuracy_pkg.sv`` computes the positions of the three
+hits of every output track from the raw geometry words, and kappa, tanl and
+dz in double precision, and applies the bounds of section 7.5 wherever they
+hold (chords of at least 128, kappa not saturated). It shares no code with
+the model's integer path. The model's own fit is held to the same bounds by
+the ``model`` test.
+
+3 Stimulus
+==========
+
+The slice source sends the beats of each slice on consecutive clocks, with
+random gaps, or from a given clock on, and can inject every malformation of
+section 3.2 (type 3 beat, missing trailer, short and long data, wrong
+markers, wrong keep on each beat type, tlast on a header or data beat or
+missing on a trailer, epoch and bucket mismatch) as well as stray beats
+between slices. With ``dirty`` set, every bit that the format ignores is
+random.
+
+The track generator follows the test geometry and track distribution of
+section 12. It intersects the helix from the vertex with the plane of each
+sensor, keeps the first crossing of every layer within the first half turn,
+and quantizes it to the pixel. A track is in the acceptance when all three
+layers are crossed. Hit times are the track time plus 0 or +-1 tick, so a
+track near a bucket edge spans two slices. Noise hits are uniform in link,
+column, row and tick. In builds of fewer than 12 links the links take the
+sensors one of each layer in turn, so that every build sees triplets.
+
+4 Tests
+=======
+
+The top-level tests are listed below with what each one checks beyond the
+comparison of every packet and counter with the model.
+
+============= ================================================================ ========
+Test          Checks                                                           Review
+============= ================================================================ ========
+model         Integer fit of the model against the double-precision bounds
+              on about 7,000 generated and random triplets, no design
+              activity
+smoke         Tracks and noise over 30 buckets
+regs          ID, BUILD, reset values, clamps of WT and CAND_MAX, byte
+              strobes, read-only writes, unmapped addresses (PSLVERR, zero
+              data), geometry read-back, access timing (write in one cycle,
+              read in two)
+rate          Use-case-1 load, 1,500 slices every 14.4 clocks, each on         TF-04
+              consecutive clocks: input hold-off against 5 %, backlog,
+              candidates per clock, worst latency against 128 clocks
+efficiency    1,200 buckets of noise-free tracks, found fraction against 99 %
+overload      40 back-to-back slices of 128 hits: exact store and cap drops,
+              no hang
+format        Each malformation twice, stray beats between slices, a missing   TF-05
+              trailer twice in a row; every track of the next slice found
+epoch         40 epoch changes, skipped buckets and discards, also in a row,   TF-02
+              under traffic; idle with every slot free at the end
+backpressure  Output held for 2,500 clocks while empty and full slices         TF-01
+              arrive, no beat lost; then random ready
+enable        Disable with a slice in flight: STATUS not idle, geometry write  TF-03
+              answers PSLVERR and changes nothing; write when idle takes
+              effect; no beat taken while disabled; first step after enable
+              not adjacent
+settings      40 random settings writes in traffic; WT changed at a step
+              boundary; each charge selection
+counters      Clears while idle with any strobes, a clear of every counter in
+              traffic within its bounds
+reset         Reset with a packet leaving (partial packet dropped), an access
+              at each of the first five clocks after the pin rises, no input
+              beat before ENABLE, reset with the input in mid-slice
+corners       Triplet across the bucket boundary in all eight splits taken
+              exactly once (all in B - 1 not repeated), phi windows across
+              phi 0, two hits of one layer in one clock, one layer's slot
+              full, the cap in mid-seed at CAND_MAX 3, 8 and 15, credits
+              exhausted with the fit pipeline full
+random        Gaps, random backpressure, malformations, stray beats, skips,
+              settings writes, dirty bits and unused links together
+============= ================================================================ ========
+
+5 Review Cases
+==============
+
+The design review cases of the track finder are covered as listed below.
+The checkers named are those in ``rtl/tf/sva``, which are on in every run.
+
+======= ================================================================ ===============
+Case    Run                                                              Test
+======= ================================================================ ===============
+TF-01   Output held for 2,500 clocks while empty and full slices          backpressure
+        arrive, every packet checked afterwards; output FIFO and credit
+        assertions
+TF-02   Epoch changes, skips and discarded slices in a row under          epoch
+        traffic; STATUS idle with every slot free at the end
+TF-03   Geometry write during the drain after a disable answers           enable
+        PSLVERR and changes nothing; a write while idle takes effect; the
+        first step after ENABLE is not adjacent
+TF-04   Slices on consecutive clocks at the nominal load; hold-off        rate
+        fraction against 5 %
+TF-05   Missing trailer, alone and twice in a row; every track of the     format
+        following slice found
+======= ================================================================ ===============
+
+6 Results
+=========
+
+6.1 Runs
+--------
+
+The results below are those of ``make tf-test`` with seed 1 on the default
+build and the six end builds, at commit 9b3f817. Every failed run is a run of ``rate``, which
+misses its throughput and latency targets (section 6.2) while every packet
+it checks equals the model. It stays in the suite as a known issue.
+
+==================== ============ ======== ======== ===============================
+Target               Simulator    Passed   Failed   Failed runs
+==================== ============ ======== ======== ===============================
+tf-test-top          four-state   14       1        rate
+tf-test-top          Verilator    14       1        rate
+tf-test-random       Verilator    14       1        rate
+tf-test-random       four-state   5        1        rate
+tf-test-ends         four-state   6        6        rate at every end build
+tf-test-ends         Verilator    6        6        rate at every end build
+==================== ============ ======== ======== ===============================
+
+The thirteen tests other than ``model`` and ``rate`` were also run in the
+four-state simulator with seeds 2 to 9, outside the make targets.
+
+6.2 Measured figures
+--------------------
+
+The figures below were measured by ``make tf-test-top`` (default build,
+seed 1, commit 9b3f817). The four-state simulator and Verilator give the
+same figures, except that the overload run takes one clock more in the
+four-state simulator.
+
+======================================== ============ ================== ==========
+Figure                                   Target       Measured           Test
+======================================== ============ ================== ==========
+Input held off, share of clocks          at most 5 %  74.7 %             rate
+Backlog, latest slice start behind its   none         588 clocks         rate
+schedule
+Clocks for 1,500 slices                  21,600       22,042             rate
+Candidates per clock                                  0.479              rate
+Worst latency, slice trailer in to       128 clocks   132 clocks         rate
+packet trailer out                                    (mean 82.8)
+Generated noise-free tracks found        at least     99.34 %            efficiency
+                                         99 %         (1,206 of 1,214)
+Overload, 40 slices of 128 hits          no hang,     12,122 clocks,     overload
+                                         exact drops  all counts exact
+Overload store drops (inner, middle,                  387, 460, 446      overload
+outer)
+Overload cap drops                                    62,882             overload
+======================================== ============ ================== ==========
+
+At the end builds ``rate`` measures a hold-off of 74.7 % (H = 16 and 64),
+74.8 % (OUT_DEPTH = 32), 75.9 % with a worst latency of 210 clocks
+(LINKS = 4, where half of the noise falls on the inner layer) and 19.8 %
+with a worst latency of 129 clocks (LINKS = 16, where a quarter of the noise
+falls on unused links).
+
+7 Not Run
+=========
+
+The following are not covered by the tests above:
+
+* Saturation of the 32-bit counters and of the 16-bit trailer counts, which
+  needs more events than a simulation can send.
+* A geometry write in the clock in which ENABLE is set again (section 11 of
+  the specification), because the testbench has one APB master.
+* Line and branch coverage of the track finder: the Verilator runs write
+  their data to ``$(BUILD)/tf/coverage``, but no target merges or checks it.
