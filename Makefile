@@ -89,7 +89,7 @@ elab: tf-elab
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: test-header test-unit test-top test-random test-ends tf-test
+test: test-header test-unit test-top test-random test-ends tf-test chain-test
 
 $(BUILD)/sim/all.f: $(RTL_F) $(TB_F) $(SVA)
 	@mkdir -p $(@D)
@@ -273,6 +273,37 @@ tf-synth:
 	  echo "worst setup slack by unit, clk (ps):"; \
 	  set -o pipefail; $(call unit_slack,$(TF_SYN_DIR)/endpoints_clk.rpt) || exit 1
 	@grep -m1 -E '^ +[0-9]+ +[0-9.]+ cells' $(TF_SYN_DIR)/cells.rpt | awk '{print "cells:", $$1, "area:", $$2}'
+
+# ----------------------------------------------------------------------------
+# Chained test: the sorter's slices into the track finder
+# ----------------------------------------------------------------------------
+CHAIN_F          := dv/chain/chain.f
+CHAIN_TESTS      := chain
+
+# Failing tests kept in the suite; each one is listed in the README
+CHAIN_KNOWN_FAIL :=
+
+CHAIN_SIM        = $(BUILD)/chain
+CHAIN_SOURCES    = $(shell cat $(RTL_F) $(TF_RTL_F) $(CHAIN_F) | grep -v '^+') $(SVA) $(TF_SVA) $(MACRO_MODEL)
+CHAIN_VERILATED  = $(CHAIN_SIM)/verilator/Vtb_chain
+
+.PHONY: chain-test
+
+# Both RTL lists name the reset synchronizer and the dual-clock RAM, so every
+# line is kept once.
+$(CHAIN_SIM)/all.f: $(RTL_F) $(TF_RTL_F) $(SVA) $(TF_SVA) $(CHAIN_F)
+	@mkdir -p $(@D)
+	( cat $(RTL_F) $(TF_RTL_F); echo $(MACRO_MODEL); printf '%s\n' $(SVA) $(TF_SVA); cat $(CHAIN_F) ) \
+	  | awk '!seen[$$0]++' > $@
+
+$(CHAIN_VERILATED): $(CHAIN_SIM)/all.f $(CHAIN_SOURCES)
+	$(VERILATOR_SIM) -f $(CHAIN_SIM)/all.f --top-module tb_chain --Mdir $(@D) -o $(@F) \
+	    > $(CHAIN_SIM)/verilator.build.log 2>&1 || (tail -40 $(CHAIN_SIM)/verilator.build.log; exit 1)
+
+chain-test: $(CHAIN_SIM)/all.f $(CHAIN_VERILATED)
+	@BUILD=$(CHAIN_SIM) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(CHAIN_KNOWN_FAIL)" COVERAGE_DIR=$(CHAIN_SIM)/coverage \
+	  SIM_CMD="$(call sim_cmd,$(CHAIN_SIM)/all.f,tb_chain)" \
+	  VERILATED=$(CHAIN_VERILATED) bash dv/regress.sh $(CHAIN_TESTS)
 
 # ----------------------------------------------------------------------------
 # Coverage of the RTL from the Verilator runs of make test

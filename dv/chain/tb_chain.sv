@@ -1,0 +1,953 @@
+// ============================================================================
+// tb_chain.sv : sorter feeding the track finder
+// ============================================================================
+/*verilator coverage_off*/
+`timescale 1ps / 1ps
+
+module tb_chain;
+  import ahs_tb_pkg::*;
+  import ahs_model_pkg::*;
+  import ahs_tf_model_pkg::*;
+  import ahs_tf_accuracy_pkg::*;
+  import ahs_tf_tb_pkg::*;
+
+  parameter int LINKS     = 12;
+  parameter int BANKS     = 4;
+  parameter int BUCKETS   = 256;
+  parameter int SLOTS     = 32;
+  parameter int H         = 32;
+  parameter int OUT_DEPTH = 64;
+
+  `include "ahs_defs.vh"
+  `include "ahs_regs.vh"
+
+  // Use case 1: 25 Mhit/s per link, one track per bucket, lateness to 2 us
+  localparam real TRACKS_PER_TICK = 0.25;
+  localparam real HITS_PER_TICK   = 0.2;
+  localparam int  LATE_MAX        = 250;
+  localparam int  LATENESS        = 750;
+
+  // Track finder registers
+  localparam bit [11:0] TF_CTRL   = 12'h008;
+  localparam bit [11:0] TF_STATUS = 12'h00C;
+  localparam bit [11:0] TF_COUNT  = 12'h040;
+  localparam bit [11:0] TF_GEOM   = 12'h400;
+
+  // ==========================================================================
+  // Clocks and reset pins
+  // ==========================================================================
+  logic link_clk = 1'b0;
+  logic sort_clk = 1'b0;
+  logic link_rst_n = 1'b1;
+  logic sort_rst_n = 1'b1;
+
+  always #(LINK_HALF) link_clk = ~link_clk;
+  always #(SORT_HALF) sort_clk = ~sort_clk;
+
+  // A falling edge on both pins clears every asynchronously reset flop
+  initial begin
+    #1;
+    link_rst_n = 1'b0;
+    sort_rst_n = 1'b0;
+  end
+
+  always @(posedge sort_clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Sorter
+  // ==========================================================================
+  logic [8*LINKS-1:0] phy_data;
+  logic [  LINKS-1:0] phy_k;
+  logic [  LINKS-1:0] phy_code_err;
+  logic [  LINKS-1:0] phy_disp_err;
+  logic               run_cmd_valid = 1'b0;
+  logic               run_cmd_ready;
+  logic [        1:0] run_cmd = 2'd0;
+  logic               run_active;
+  logic               sort_psel;
+  logic               sort_penable;
+  logic               sort_pwrite;
+  logic [       11:0] sort_paddr;
+  logic [       31:0] sort_pwdata;
+  logic [        3:0] sort_pstrb;
+  logic [        2:0] sort_pprot;
+  logic [       31:0] sort_prdata;
+  logic               sort_pready;
+  logic               sort_pslverr;
+
+  // Slice stream between the two blocks
+  logic               slice_tvalid;
+  logic               slice_tready;
+  logic [      255:0] slice_tdata;
+  logic [       31:0] slice_tkeep;
+  logic               slice_tlast;
+  logic [        1:0] slice_tuser;
+
+  ahs_top #(
+      .LINKS  (LINKS),
+      .BANKS  (BANKS),
+      .BUCKETS(BUCKETS),
+      .SLOTS  (SLOTS)
+  ) u_sorter (
+      .link_clk     (link_clk),
+      .link_rst_n   (link_rst_n),
+      .phy_data     (phy_data),
+      .phy_k        (phy_k),
+      .phy_code_err (phy_code_err),
+      .phy_disp_err (phy_disp_err),
+      .run_cmd_valid(run_cmd_valid),
+      .run_cmd_ready(run_cmd_ready),
+      .run_cmd      (run_cmd),
+      .run_active   (run_active),
+      .sort_clk     (sort_clk),
+      .sort_rst_n   (sort_rst_n),
+      .apb_psel     (sort_psel),
+      .apb_penable  (sort_penable),
+      .apb_pwrite   (sort_pwrite),
+      .apb_paddr    (sort_paddr),
+      .apb_pwdata   (sort_pwdata),
+      .apb_pstrb    (sort_pstrb),
+      .apb_pprot    (sort_pprot),
+      .apb_prdata   (sort_prdata),
+      .apb_pready   (sort_pready),
+      .apb_pslverr  (sort_pslverr),
+      .m_axis_tvalid(slice_tvalid),
+      .m_axis_tready(slice_tready),
+      .m_axis_tdata (slice_tdata),
+      .m_axis_tkeep (slice_tkeep),
+      .m_axis_tlast (slice_tlast),
+      .m_axis_tuser (slice_tuser)
+  );
+
+  // ==========================================================================
+  // Track finder
+  // ==========================================================================
+  logic         track_tvalid;
+  logic         track_tready;
+  logic [255:0] track_tdata;
+  logic [ 31:0] track_tkeep;
+  logic         track_tlast;
+  logic [  1:0] track_tuser;
+  logic         tf_psel;
+  logic         tf_penable;
+  logic         tf_pwrite;
+  logic [ 11:0] tf_paddr;
+  logic [ 31:0] tf_pwdata;
+  logic [  3:0] tf_pstrb;
+  logic [  2:0] tf_pprot;
+  logic [ 31:0] tf_prdata;
+  logic         tf_pready;
+  logic         tf_pslverr;
+
+  ahs_tf_top #(
+      .LINKS    (LINKS),
+      .H        (H),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_finder (
+      .clk          (sort_clk),
+      .rst_n        (sort_rst_n),
+      .s_axis_tvalid(slice_tvalid),
+      .s_axis_tready(slice_tready),
+      .s_axis_tdata (slice_tdata),
+      .s_axis_tkeep (slice_tkeep),
+      .s_axis_tlast (slice_tlast),
+      .s_axis_tuser (slice_tuser),
+      .m_axis_tvalid(track_tvalid),
+      .m_axis_tready(track_tready),
+      .m_axis_tdata (track_tdata),
+      .m_axis_tkeep (track_tkeep),
+      .m_axis_tlast (track_tlast),
+      .m_axis_tuser (track_tuser),
+      .apb_psel     (tf_psel),
+      .apb_penable  (tf_penable),
+      .apb_pwrite   (tf_pwrite),
+      .apb_paddr    (tf_paddr),
+      .apb_pwdata   (tf_pwdata),
+      .apb_pstrb    (tf_pstrb),
+      .apb_pprot    (tf_pprot),
+      .apb_prdata   (tf_prdata),
+      .apb_pready   (tf_pready),
+      .apb_pslverr  (tf_pslverr)
+  );
+
+  // ==========================================================================
+  // Bus-functional models
+  // ==========================================================================
+  longint seed;
+  string  test_name;
+
+  for (genvar l = 0; l < LINKS; l++) begin : g_link
+    ahs_link_bfm #(
+        .LINK(l)
+    ) u_bfm (
+        .clk         (link_clk),
+        .rst_n       (link_rst_n),
+        .seed        (seed),
+        .phy_data    (phy_data[8*l+:8]),
+        .phy_k       (phy_k[l]),
+        .phy_code_err(phy_code_err[l]),
+        .phy_disp_err(phy_disp_err[l])
+    );
+  end
+
+  ahs_apb_master u_sort_apb (
+      .clk    (sort_clk),
+      .psel   (sort_psel),
+      .penable(sort_penable),
+      .pwrite (sort_pwrite),
+      .paddr  (sort_paddr),
+      .pwdata (sort_pwdata),
+      .pstrb  (sort_pstrb),
+      .pprot  (sort_pprot),
+      .prdata (sort_prdata),
+      .pready (sort_pready),
+      .pslverr(sort_pslverr)
+  );
+
+  ahs_apb_master u_tf_apb (
+      .clk    (sort_clk),
+      .psel   (tf_psel),
+      .penable(tf_penable),
+      .pwrite (tf_pwrite),
+      .paddr  (tf_paddr),
+      .pwdata (tf_pwdata),
+      .pstrb  (tf_pstrb),
+      .pprot  (tf_pprot),
+      .prdata (tf_prdata),
+      .pready (tf_pready),
+      .pslverr(tf_pslverr)
+  );
+
+  // The sorter's sink parses the slices that the finder accepts. It sees a
+  // beat only in the clock of its transfer and its own ready stays high, so
+  // it drives nothing back.
+  logic monitor_valid;
+  logic monitor_ready;
+
+  assign monitor_valid = slice_tvalid & slice_tready;
+
+  ahs_axis_sink #(
+      .LINKS(LINKS)
+  ) u_slice_monitor (
+      .clk      (sort_clk),
+      .rst_pin_n(sort_rst_n),
+      .seed     (seed),
+      .tvalid   (monitor_valid),
+      .tready   (monitor_ready),
+      .tdata    (slice_tdata),
+      .tkeep    (slice_tkeep),
+      .tlast    (slice_tlast),
+      .tuser    (slice_tuser)
+  );
+
+  ahs_tf_track_sink u_track_sink (
+      .clk   (sort_clk),
+      .rst_n (sort_rst_n),
+      .seed  (seed),
+      .tvalid(track_tvalid),
+      .tready(track_tready),
+      .tdata (track_tdata),
+      .tkeep (track_tkeep),
+      .tlast (track_tlast),
+      .tuser (track_tuser)
+  );
+
+  // ==========================================================================
+  // Slice stream monitor
+  // ==========================================================================
+  tf_model      model;
+  tf_settings_t settings;
+  bit           tf_enable;
+  longint       slice_held_cycles;
+  longint       run_cycles;
+  bit           run_window;
+
+  // Beat on hold, which must stay stable until the finder takes it
+  bit           hold_valid;
+  logic [255:0] hold_data;
+  logic [ 31:0] hold_keep;
+  logic         hold_last;
+  logic [  1:0] hold_user;
+
+  always @(posedge sort_clk) begin
+    if (sort_rst_n === 1'b1 && $time > SORT_PERIOD) begin
+      if (hold_valid) begin
+        check(slice_tvalid === 1'b1 && slice_tdata === hold_data && slice_tkeep === hold_keep &&
+              slice_tlast === hold_last && slice_tuser === hold_user,
+              "slice beat changed or withdrawn while the finder held ready low");
+      end
+      if (run_window) run_cycles++;
+      if (run_window && slice_tvalid === 1'b1 && slice_tready !== 1'b1) slice_held_cycles++;
+      hold_valid = (slice_tvalid === 1'b1) && (slice_tready !== 1'b1);
+      hold_data  = slice_tdata;
+      hold_keep  = slice_tkeep;
+      hold_last  = slice_tlast;
+      hold_user  = slice_tuser;
+      if (slice_tvalid === 1'b1 && slice_tready === 1'b1)
+        model.beat(slice_tdata, slice_tkeep, slice_tlast, slice_tuser, cycle);
+      if (!tf_enable) model.enable_break = 1'b1;
+    end else begin
+      hold_valid = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Track packet checks
+  // ==========================================================================
+  int     packets_checked;
+  int     tracks_checked;
+  int     accuracy_applied;
+  int     mismatch_reports;
+  bit     found[string];
+  int     triple_count[string];
+  tf_step step_of[string];
+
+  function automatic string step_key(input int epoch, input bit [29:0] bucket);
+    return $sformatf("%0d %0d", epoch, bucket);
+  endfunction
+
+  function automatic string triple_key(input bit [31:0] inner, input bit [31:0] middle, input bit [31:0] outer);
+    return $sformatf("%07x %07x %07x", inner[31:5], middle[31:5], outer[31:5]);
+  endfunction
+
+  function automatic string track_key(input int epoch, input bit [29:0] bucket, input bit [31:0] inner,
+                                      input bit [31:0] middle, input bit [31:0] outer, input bit [2:0] prev);
+    return $sformatf("%s %s %0d", step_key(epoch, bucket), triple_key(inner, middle, outer), prev);
+  endfunction
+
+  function automatic bit same_packet(input tf_packet a, input tf_packet b);
+    bit [255:0] ta[$];
+    bit [255:0] tb[$];
+    if (a.header != b.header || a.trailer != b.trailer) return 1'b0;
+    if (a.tracks.size() != b.tracks.size()) return 1'b0;
+    ta = a.tracks;
+    tb = b.tracks;
+    ta.sort();
+    tb.sort();
+    foreach (ta[i]) if (ta[i] != tb[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void report_difference(input tf_step s, input tf_packet exp, input tf_packet got);
+    bit [255:0] tb[$];
+    int         at[$];
+    if (mismatch_reports >= 10) return;
+    mismatch_reports++;
+    $display("[%0t] step %0d (B %0d, epoch %0d, adjacent %0d) differs from the model", $time, s.index,
+             s.bucket, s.epoch, s.adjacent);
+    if (exp.header != got.header) $display("  header  got %h\n          exp %h", got.header, exp.header);
+    for (int w = 0; w < 8; w++)
+      if (word_of(exp.trailer, w) != word_of(got.trailer, w))
+        $display("  trailer word %0d got %08x exp %08x", w, word_of(got.trailer, w), word_of(exp.trailer, w));
+    tb = got.tracks;
+    $display("  tracks got %0d exp %0d", got.tracks.size(), exp.tracks.size());
+    foreach (exp.tracks[i]) begin
+      at = tb.find_first_index(x) with (x == exp.tracks[i]);
+      if (at.size() == 0) $display("  missing %h", exp.tracks[i]);
+      else tb.delete(at[0]);
+    end
+    foreach (tb[i]) $display("  extra   %h", tb[i]);
+  endfunction
+
+  function automatic void check_packet(input tf_packet got);
+    tf_step   s;
+    tf_packet exp;
+    string    reason;
+    bit       applied;
+    bit       ok;
+    if (model.pending.size() == 0) begin
+      check(1'b0, $sformatf("packet of B %0d without an accepted slice", got.header[61:32]));
+      return;
+    end
+    s   = model.pending.pop_front();
+    exp = tf_calc::predict(s, settings, H);
+    if (same_packet(exp, got)) begin
+      check(1'b1, "packet equals the model");
+    end else begin
+      report_difference(s, exp, got);
+      check(1'b0, $sformatf("packet of step %0d (B %0d) equals the model", s.index, s.bucket));
+    end
+    model.add_step_counts(exp);
+    step_of[step_key(s.epoch, s.bucket)] = s;
+
+    // Accuracy, independently of the model
+    foreach (got.tracks[i]) begin
+      ok = tf_accuracy::check_track(s.geom, got.tracks[i], reason, applied);
+      if (applied) accuracy_applied++;
+      check(ok, $sformatf("track accuracy in B %0d:%s", s.bucket, reason));
+      found[track_key(s.epoch, s.bucket, word_of(got.tracks[i], 0), word_of(got.tracks[i], 1),
+                      word_of(got.tracks[i], 2), got.tracks[i][98:96])] = 1'b1;
+      reason = triple_key(word_of(got.tracks[i], 0), word_of(got.tracks[i], 1), word_of(got.tracks[i], 2));
+      triple_count[reason] = triple_count.exists(reason) ? triple_count[reason] + 1 : 1;
+    end
+    packets_checked++;
+    tracks_checked += got.tracks.size();
+  endfunction
+
+  always @(negedge sort_clk) while (out_packets.size() > 0) check_packet(out_packets.pop_front());
+
+  // ==========================================================================
+  // Generated tracks
+  // ==========================================================================
+  typedef struct {
+    int        epoch;       // header epoch
+    int        hit[3];      // hit_log index, inner to outer
+    int        bucket[3];
+    bit [31:0] word[3];     // hit word as the sorter sends it
+  } chain_track_t;
+
+  chain_track_t tracks[$];
+  bit           tracks_on;
+  int           track_pend_hit[$];
+  longint       track_pend_rel[$];
+
+  // Hits are recorded now and reach their link after a uniform lateness
+  always @(posedge link_clk) begin
+    longint       now_edge;
+    longint       r;
+    longint       release_edge;
+    int           count;
+    int           tries;
+    int           at;
+    tf_track_t    t;
+    hit_rec_t     h;
+    chain_track_t ct;
+
+    now_edge = link_edge_at($time);
+    if (tracks_on) begin
+      r     = now_edge - epoch_start[epoch_now()];
+      count = rnd_poisson(TRACKS_PER_TICK);
+      for (int k = 0; k < count; k++) begin
+        t = tf_gen::accepted_track(tries);
+        ct.epoch = hdr_epochs.size() - 1;
+        for (int l = 0; l < 3; l++) begin
+          h.link   = t.link[l];
+          h.epoch  = epoch_now();
+          h.t_true = int'(r - 1 + t.dtick[l]);
+          h.frame  = -1;
+          h.column = 8'(t.col[l]);
+          h.row    = 8'(t.row[l]);
+          h.tot    = 5'(rnd32());
+          h.ts     = 11'(h.t_true);
+          hit_log.push_back(h);
+          ct.hit[l]    = hit_log.size() - 1;
+          ct.bucket[l] = h.t_true >>> 2;
+          ct.word[l]   = {4'(h.link), h.column, h.row, h.tot, h.ts[1:0], 5'd0};
+
+          // Pending hits stay sorted by release edge
+          release_edge = now_edge + rnd_range(0, LATE_MAX);
+          at = track_pend_rel.size();
+          while (at > 0 && track_pend_rel[at-1] > release_edge) at--;
+          track_pend_rel.insert(at, release_edge);
+          track_pend_hit.insert(at, hit_log.size() - 1);
+        end
+        tracks.push_back(ct);
+      end
+    end
+
+    // The link BFM takes injected hits at the next falling edge
+    while (track_pend_rel.size() > 0 && track_pend_rel[0] <= now_edge) begin
+      inject_q.push_back(track_pend_hit.pop_front());
+      void'(track_pend_rel.pop_front());
+    end
+  end
+
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+  longint watchdog_us;
+
+  initial begin
+    if (!$value$plusargs("WATCHDOG_US=%d", watchdog_us)) watchdog_us = 300;
+    #(watchdog_us * 1000 * 1000);
+    $display("[%0t] watchdog: test %s did not finish in %0d us", $time, test_name, watchdog_us);
+    $display("%0d passed, %0d failed", checks_passed, checks_failed + 1);
+    $fatal(1, "watchdog expired");
+  end
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+  task automatic sort_write(input bit [11:0] addr, input bit [31:0] data);
+    bit err;
+    u_sort_apb.apb_write(addr, data, err);
+    check(!err, $sformatf("sorter write 0x%03x answered PSLVERR", addr));
+  endtask
+
+  task automatic sort_read(input bit [11:0] addr, output bit [31:0] data);
+    bit err;
+    u_sort_apb.apb_read(addr, data, err);
+    check(!err, $sformatf("sorter read 0x%03x answered PSLVERR", addr));
+  endtask
+
+  task automatic tf_write(input bit [11:0] addr, input bit [31:0] data);
+    bit err;
+    u_tf_apb.apb_write(addr, data, err);
+    check(!err, $sformatf("finder write 0x%03x answered PSLVERR", addr));
+    if (!err && addr >= TF_GEOM && addr < TF_GEOM + 32 * LINKS)
+      model.geom_write((addr - TF_GEOM) / 32, (addr % 32) / 4, data, 4'hF);
+    if (!err && addr == TF_CTRL) tf_enable = data[0];
+  endtask
+
+  task automatic tf_read(input bit [11:0] addr, output bit [31:0] data);
+    bit err;
+    u_tf_apb.apb_read(addr, data, err);
+    check(!err, $sformatf("finder read 0x%03x answered PSLVERR", addr));
+  endtask
+
+  // ==========================================================================
+  // Sorter set-up and run control
+  // ==========================================================================
+  task automatic defaults();
+    cfg_links        = LINKS;
+    cfg_banks        = BANKS;
+    cfg_buckets      = BUCKETS;
+    cfg_slots        = SLOTS;
+    cfg_lateness     = (4 * BUCKETS - 36 < 750) ? 4 * BUCKETS - 36 : 750;
+    cfg_quota        = SLOTS / 2;
+    cfg_lock_frames  = 2;
+    cfg_wild_links   = '0;
+    // The finder can hold ready low, so pointer bounds come from the output
+    cfg_backpressure = 1'b1;
+    for (int l = 0; l < 16; l++) begin
+      cfg_col_min[l]      = 8'd0;
+      cfg_col_max[l]      = 8'd255;
+      cfg_row_min[l]      = 8'd0;
+      cfg_row_max[l]      = 8'd255;
+      for (int e = 0; e < 16; e++) cfg_mask[l][e] = '0;
+      bfm_rate[l]         = 0.0;
+      bfm_late_max[l]     = 0;
+      bfm_wait[l]         = 60;
+      bfm_gen[l]          = 1'b0;
+      bfm_babble[l]       = 1'b0;
+      bfm_crc_rate[l]     = 0.0;
+      bfm_jump_rate[l]    = 0.0;
+      bfm_sym_rate[l]     = 0.0;
+      bfm_trunc_rate[l]   = 0.0;
+      bfm_epoch_rate[l]   = 0.0;
+      bfm_lol_rate[l]     = 0.0;
+      bfm_hold[l]         = 1'b0;
+      bfm_flush[l]        = 1'b0;
+      bfm_next_fault[l]   = FAULT_NONE;
+      bfm_empty_frames[l] = 0;
+    end
+    axis_ready_prob = 1.0;
+    axis_stall      = 1'b0;
+    sink_ready_prob = 1.0;
+    sink_stall      = 1'b0;
+  endtask
+
+  task automatic reset_all();
+    if ($time < 2) #2;
+    link_rst_n = 1'b0;
+    sort_rst_n = 1'b0;
+    repeat (4) @(posedge link_clk);
+    @(negedge sort_clk);
+    sort_rst_n = 1'b1;
+    @(negedge link_clk);
+    link_rst_n = 1'b1;
+    repeat (8) @(posedge link_clk);
+  endtask
+
+  // Times with a command pending, for the barrier bounds of the model
+  bit cmd_busy_q;
+  bit ready_low_q;
+
+  always @(posedge link_clk) begin
+    bit busy;
+    bit low;
+    busy = (run_cmd_ready !== 1'b1) && link_rst_n && sort_rst_n;
+    if (busy && !cmd_busy_q) cmd_busy_from.push_back(link_edge_at($time));
+    if (!busy && cmd_busy_q) cmd_busy_to.push_back(link_edge_at($time));
+    cmd_busy_q = busy;
+    low = (run_cmd_ready !== 1'b1);
+    if (low && !ready_low_q) ready_low_from.push_back(link_edge_at($time));
+    if (!low && ready_low_q) ready_low_to.push_back(link_edge_at($time));
+    ready_low_q = low;
+  end
+
+  task automatic run_command(input bit [1:0] code);
+    cmd_rec_t c;
+    int       waited;
+    @(negedge link_clk);
+    run_cmd_valid = 1'b1;
+    run_cmd       = code;
+    waited        = 0;
+    forever begin
+      @(posedge link_clk);
+      if (run_cmd_ready === 1'b1) break;
+      waited++;
+      if (waited >= 20000) break;
+    end
+    check(run_cmd_ready === 1'b1, $sformatf("run command %0d not accepted", code));
+    c.at_edge = link_edge_at($time);
+    c.code    = int'(code);
+    cmd_log.push_back(c);
+    if (code == AHS_CMD_TS_RESET) begin
+      epoch_new(c.at_edge, ~epoch_bit_of[epoch_now()], 1'b1);
+      hdr_epochs.push_back(epoch_now());
+    end
+    if (code == AHS_CMD_RUN_START) seq_relax = 1'b1;
+    @(negedge link_clk);
+    run_cmd_valid = 1'b0;
+    run_cmd       = 2'd0;
+  endtask
+
+  task automatic wait_cmd_done();
+    int waited;
+    waited = 0;
+    while (run_cmd_ready !== 1'b1 && waited < 100000) begin
+      @(posedge link_clk);
+      waited++;
+    end
+    check(run_cmd_ready === 1'b1, "run_cmd_ready did not return after a command");
+  endtask
+
+  task automatic lock_links();
+    int waited;
+    bit busy;
+    for (int l = 0; l < LINKS; l++) bfm_empty_frames[l] = 3;
+    waited = 0;
+    do begin
+      @(posedge link_clk);
+      busy = 1'b0;
+      for (int l = 0; l < LINKS; l++) if (bfm_empty_frames[l] > 0) busy = 1'b1;
+      waited++;
+    end while (busy && waited < 100000);
+    check(!busy, "link BFMs did not send their lock frames");
+    repeat (8) @(posedge link_clk);
+  endtask
+
+  task automatic wait_links_idle();
+    int waited;
+    bit busy;
+    waited = 0;
+    do begin
+      @(posedge link_clk);
+      busy = (track_pend_rel.size() > 0);
+      for (int l = 0; l < LINKS; l++)
+        if (bfm_empty_frames[l] > 0 || bfm_busy_now[l] || bfm_queued[l] > 0) busy = 1'b1;
+      waited++;
+    end while (busy && waited < 100000);
+    check(!busy, "link BFMs did not finish sending");
+    repeat (4) @(posedge link_clk);
+  endtask
+
+  // ==========================================================================
+  // Sorter statistics against its model
+  // ==========================================================================
+  task automatic check_sorter_stats();
+    bit [31:0] v[16];
+    longint    sort_sum;
+    for (int l = 0; l < LINKS; l++) begin
+      for (int c = 0; c < 16; c++) sort_read(12'(AHS_REG_STAT_BASE + 64 * l + 4 * c), v[c]);
+      sort_sum = 0;
+      for (int c = 9; c < 16; c++) sort_sum += v[c];
+      check(longint'(v[0]) - v[1] - v[2] - v[3] - v[4] == sort_sum,
+            $sformatf("link %0d: HITS_IN %0d less link drops differs from the sort counters' sum %0d", l, v[0],
+                      sort_sum));
+      for (int c = 0; c < 9; c++) begin
+        if (c == 6) continue;
+        check(v[c] >= link_lo[l][c] && v[c] <= link_hi[l][c],
+              $sformatf("link %0d counter %0d is %0d, model %0d to %0d", l, c, v[c], link_lo[l][c],
+                        link_hi[l][c]));
+      end
+      check(longint'(v[6]) == bfm_symbols[l], $sformatf("link %0d SYMBOL %0d, sent %0d", l, v[6], bfm_symbols[l]));
+      check(longint'(v[15]) == out_per_link_rst[l],
+            $sformatf("link %0d STORED %0d, output %0d", l, v[15], out_per_link_rst[l]));
+      for (int c = 9; c < 15; c++) begin
+        check(v[c] >= sort_lo[l][c-9] && v[c] <= sort_hi[l][c-9],
+              $sformatf("link %0d counter %0d is %0d, model %0d to %0d", l, c, v[c], sort_lo[l][c-9],
+                        sort_hi[l][c-9]));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Track finder counters against its model
+  // ==========================================================================
+  task automatic check_finder_counters();
+    bit [31:0] value;
+    int        waited;
+    tf_write(TF_CTRL, 32'd0);
+    waited = 0;
+    do begin
+      tf_read(TF_STATUS, value);
+      waited++;
+    end while (!value[0] && waited < 2000);
+    check(value[0] && value[7:2] == 6'd0, $sformatf("finder idle with every slot free (STATUS 0x%08x)", value));
+    for (int k = 0; k < COUNTERS; k++) begin
+      tf_read(TF_COUNT + 12'(4 * k), value);
+      check(longint'(value) == model.counter_value(k),
+            $sformatf("finder counter %0d reads %0d, model %0d", k, value, model.counter_value(k)));
+    end
+  endtask
+
+  // ==========================================================================
+  // Acceptance of the generated tracks
+  // ==========================================================================
+  // Why a delivered track is missing from the finder's output, from the step
+  // record that the model checked bit for bit
+  localparam int MISS_CUTS     = 0;
+  localparam int MISS_STEP     = 1;
+  localparam int MISS_ADJACENT = 2;
+  localparam int MISS_STORE    = 3;
+  localparam int MISS_CAP      = 4;
+  localparam int MISS_UNKNOWN  = 5;
+  localparam int MISS_KINDS    = 6;
+
+  function automatic string miss_name(input int kind);
+    case (kind)
+      MISS_CUTS:     return "outside the windows or cuts";
+      MISS_STEP:     return "no step for its bucket";
+      MISS_ADJACENT: return "steps not adjacent";
+      MISS_STORE:    return "store drop";
+      MISS_CAP:      return "cap drop";
+      default:       return "no counted cause";
+    endcase
+  endfunction
+
+  function automatic int miss_reason(input chain_track_t ct);
+    tf_hit_t h[3];
+    tf_fit_t f;
+    tf_step  s;
+    tf_hit_t seeds[$];
+    tf_hit_t inner[$];
+    tf_hit_t outer[$];
+    int      top;
+    int      at[3];
+    int      issued;
+
+    // Alone, the triplet must pass the windows and cuts
+    top = ct.bucket[0];
+    for (int l = 1; l < 3; l++) if (ct.bucket[l] > top) top = ct.bucket[l];
+    for (int l = 0; l < 3; l++) begin
+      h[l]      = tf_calc::hit_place(model.geom, LINKS, ct.word[l]);
+      h[l].prev = (ct.bucket[l] < top);
+    end
+    f = tf_calc::fit(h[0], h[1], h[2]);
+    if (!tf_calc::in_window(h[0], h[1], settings.wp_in, settings.wz_in, settings.wt) ||
+        !tf_calc::in_window(h[2], h[1], settings.wp_out, settings.wz_out, settings.wt) ||
+        abs64(f.kappa) > settings.kappa_max || abs64(f.dz) > settings.dz_max)
+      return MISS_CUTS;
+
+    // Its step, and the hits in that step's slots
+    if (!step_of.exists(step_key(ct.epoch, 30'(top)))) return MISS_STEP;
+    s = step_of[step_key(ct.epoch, 30'(top))];
+    if ((h[0].prev || h[1].prev || h[2].prev) && !s.adjacent) return MISS_ADJACENT;
+    if (s.adjacent) begin
+      for (int k = 0; k < s.prev_slot[1].size(); k++) seeds.push_back(s.prev_slot[1][k]);
+      for (int k = 0; k < s.prev_slot[0].size(); k++) inner.push_back(s.prev_slot[0][k]);
+      for (int k = 0; k < s.prev_slot[2].size(); k++) outer.push_back(s.prev_slot[2][k]);
+    end
+    for (int k = 0; k < s.slot[1].size(); k++) seeds.push_back(s.slot[1][k]);
+    for (int k = 0; k < s.slot[0].size(); k++) inner.push_back(s.slot[0][k]);
+    for (int k = 0; k < s.slot[2].size(); k++) outer.push_back(s.slot[2][k]);
+    at[0] = -1;
+    at[1] = -1;
+    at[2] = -1;
+    foreach (inner[i]) if (inner[i].word[31:5] == ct.word[0][31:5] && inner[i].prev == h[0].prev) at[0] = i;
+    foreach (seeds[i]) if (seeds[i].word[31:5] == ct.word[1][31:5] && seeds[i].prev == h[1].prev) at[1] = i;
+    foreach (outer[i]) if (outer[i].word[31:5] == ct.word[2][31:5] && outer[i].prev == h[2].prev) at[2] = i;
+    if (at[0] < 0 || at[1] < 0 || at[2] < 0) return MISS_STORE;
+
+    // Pairs of its seed issued ahead of it
+    issued = 0;
+    foreach (inner[i]) begin
+      if (!tf_calc::in_window(inner[i], seeds[at[1]], settings.wp_in, settings.wz_in, settings.wt)) continue;
+      foreach (outer[o]) begin
+        if (!tf_calc::in_window(outer[o], seeds[at[1]], settings.wp_out, settings.wz_out, settings.wt)) continue;
+        if (seeds[at[1]].prev && inner[i].prev && outer[o].prev) continue;
+        if (i == at[0] && o == at[2]) return (issued >= settings.cand_max) ? MISS_CAP : MISS_UNKNOWN;
+        issued++;
+      end
+    end
+    return MISS_UNKNOWN;
+  endfunction
+
+  task automatic check_tracks();
+    int     delivered[longint];
+    longint key;
+    int     total;
+    int     whole;
+    int     hits;
+    int     top;
+    int     missed[MISS_KINDS];
+    int     shown;
+    int     kind;
+    bit     all_in;
+    string  triple;
+    slice_rec_t sl;
+
+    foreach (slice_log[i]) begin
+      sl = slice_log[i];
+      for (int w = 0; w < sl.words; w++) begin
+        key = {2'(sl.epoch_hdr), 30'(sl.b), 32'(out_words[sl.first_word + w])};
+        delivered[key] = delivered.exists(key) ? delivered[key] + 1 : 1;
+      end
+    end
+
+    total = 0;
+    whole = 0;
+    hits  = 0;
+    shown = 0;
+    for (int k = 0; k < MISS_KINDS; k++) missed[k] = 0;
+    foreach (tracks[i]) begin
+      total++;
+      all_in = 1'b1;
+      top    = tracks[i].bucket[0];
+      for (int l = 0; l < 3; l++) begin
+        key = {2'(tracks[i].epoch), 30'(tracks[i].bucket[l]), tracks[i].word[l]};
+        if (!delivered.exists(key)) all_in = 1'b0;
+        if (tracks[i].bucket[l] > top) top = tracks[i].bucket[l];
+      end
+      triple = triple_key(tracks[i].word[0], tracks[i].word[1], tracks[i].word[2]);
+      check(!triple_count.exists(triple) || triple_count[triple] == 1,
+            $sformatf("track %s found %0d times", triple, triple_count.exists(triple) ? triple_count[triple] : 0));
+      if (!all_in) continue;
+      whole++;
+      if (found.exists(track_key(tracks[i].epoch, 30'(top), tracks[i].word[0], tracks[i].word[1],
+                                 tracks[i].word[2], {tracks[i].bucket[2] < top, tracks[i].bucket[1] < top,
+                                                     tracks[i].bucket[0] < top}))) begin
+        hits++;
+        continue;
+      end
+      kind = miss_reason(tracks[i]);
+      missed[kind]++;
+      if (kind == MISS_CAP)
+        check(tf_calc::predict(step_of[step_key(tracks[i].epoch, 30'(top))], settings, H).cap > 0,
+              $sformatf("track %s lost to the cap in a step without cap drops", triple));
+      if (kind != MISS_CUTS && shown < 10) begin
+        shown++;
+        $display("  delivered track not found (%s): %s in buckets %0d %0d %0d", miss_name(kind), triple,
+                 tracks[i].bucket[0], tracks[i].bucket[1], tracks[i].bucket[2]);
+      end
+      check(kind != MISS_UNKNOWN && kind != MISS_STEP,
+            $sformatf("delivered track %s not found, %s", triple, miss_name(kind)));
+    end
+
+    $display("[%0t] tracks: %0d generated, %0d delivered whole by the sorter, %0d found by the finder", $time,
+             total, whole, hits);
+    for (int k = 0; k < MISS_KINDS; k++)
+      if (missed[k] > 0) $display("  delivered and not found, %s: %0d", miss_name(k), missed[k]);
+    check(total > 0 && hits > 0, "no generated track found");
+  endtask
+
+  // ==========================================================================
+  // The chained run
+  // ==========================================================================
+  task automatic test_chain();
+    int        traffic_us;
+    longint    waited;
+    int        quiet;
+    bit [31:0] value;
+
+    if (!$value$plusargs("TRAFFIC_US=%d", traffic_us)) traffic_us = 16;
+    defaults();
+    reset_all();
+
+    // Track finder: test geometry, reset windows and cuts, enabled
+    for (int l = 0; l < LINKS; l++)
+      for (int w = 0; w < 8; w++) tf_write(TF_GEOM + 12'(32 * l + 4 * w), test_geom_word(l, w));
+    tf_write(TF_CTRL, 32'd1);
+
+    // Sorter as in use case 1
+    sort_write(AHS_REG_LATENESS, LATENESS);
+    cfg_lateness = LATENESS;
+    lock_links();
+    run_command(AHS_CMD_TS_RESET);
+    wait_cmd_done();
+    run_command(AHS_CMD_RUN_START);
+    wait_cmd_done();
+    check(run_active === 1'b1, "run_active not set after RUN_START");
+
+    // Tracks and noise at 25 Mhit/s per link
+    for (int l = 0; l < LINKS; l++) begin
+      bfm_rate[l]     = HITS_PER_TICK - 3.0 * TRACKS_PER_TICK / 12.0;
+      bfm_late_max[l] = LATE_MAX;
+      bfm_gen[l]      = 1'b1;
+    end
+    tracks_on = 1'b1;
+
+    // Slices with hits leave the sorter from one lateness on
+    #(longint'(LATENESS) * LINK_PERIOD);
+    run_window = 1'b1;
+    #(longint'(traffic_us) * 1000000 - longint'(LATENESS) * LINK_PERIOD);
+    $display("[%0t] traffic: %0d hits in %0d us, %0d tracks", $time, hit_log.size(), traffic_us, tracks.size());
+
+    // Sensors stop, everything queued is sent, then DRAIN
+    tracks_on  = 1'b0;
+    run_window = 1'b0;
+    for (int l = 0; l < LINKS; l++) bfm_gen[l] = 1'b0;
+    for (int l = 0; l < LINKS; l++) bfm_flush[l] = 1'b1;
+    wait_links_idle();
+    run_command(AHS_CMD_DRAIN);
+    waited = 0;
+    while (run_active === 1'b1 && waited < 100000) begin
+      @(posedge link_clk);
+      waited++;
+    end
+    check(run_active === 1'b0, "run_active still set after DRAIN");
+
+    // Every slice through the finder and every packet checked
+    waited = 0;
+    quiet  = 0;
+    while (quiet < 200 && waited < 200000) begin
+      @(negedge sort_clk);
+      quiet = (slice_tvalid === 1'b1 || track_tvalid === 1'b1 || model.pending.size() > 0 ||
+               out_packets.size() > 0) ? 0 : quiet + 1;
+      waited++;
+    end
+    check(model.pending.size() == 0, $sformatf("%0d packets missing", model.pending.size()));
+
+    // Sorter: output against its model, trailers and statistics
+    run_model();
+    check_sorter_stats();
+    sort_read(AHS_REG_STATUS, value);
+    check(value[AHS_STATUS_RUNNING] == 1'b0, "sorter still running after DRAIN");
+
+    // Finder: every slice taken as a step, no format failure, counters
+    check(model.steps == slice_log.size(),
+          $sformatf("finder took %0d steps of %0d slices", model.steps, slice_log.size()));
+    check(model.fmt_events == 0, $sformatf("%0d sorter slices failed the finder's format checks",
+                                           model.fmt_events));
+    check(packets_checked == slice_log.size(),
+          $sformatf("%0d packets for %0d slices", packets_checked, slice_log.size()));
+    check_finder_counters();
+
+    $display("[%0t] chain: %0d slices, %0d hits out of the sorter, %0d packets, %0d tracks, %0d checked against double precision",
+             $time, slice_log.size(), out_words.size(), packets_checked, tracks_checked, accuracy_applied);
+    $display("[%0t] chain: a slice beat waited for the finder in %0.2f %% of the %0d clocks of full slices", $time,
+             100.0 * real'(slice_held_cycles) / real'(run_cycles > 0 ? run_cycles : 1), run_cycles);
+    check_tracks();
+  endtask
+
+  task automatic run_model();
+    int fails;
+    predict();
+    fails = score();
+    $display("[%0t] sorter model: %0d hits sent in %0d frames, %0d slices, %0d hits out, %0d output mismatches",
+             $time, hit_log.size(), frame_log.size(), slice_log.size(), out_words.size(), fails);
+  endtask
+
+  initial begin
+    longint s;
+    if (!$value$plusargs("SEED=%d", s)) s = 1;
+    seed = s;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "chain";
+    rng_seed(seed, 5);
+    geo_links = LINKS;
+    model     = new(LINKS, H);
+    settings  = settings_reset();
+    epoch_new(0, 1'b0, 1'b0);
+    hdr_epochs.push_back(0);
+    $display("[%0t] test %s seed %0d LINKS %0d BUCKETS %0d SLOTS %0d H %0d OUT_DEPTH %0d", $time, test_name, seed,
+             LINKS, BUCKETS, SLOTS, H, OUT_DEPTH);
+    if (test_name == "chain") test_chain();
+    else check(1'b0, $sformatf("no test named %s", test_name));
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    if (checks_failed > 0) $fatal(1, "test %s failed", test_name);
+    $finish;
+  end
+
+endmodule
