@@ -218,8 +218,9 @@ four-state simulator.
 Figure                                   Target       Measured           Test
 ======================================== ============ ================== ==========
 Input held off, share of clocks          at most 5 %  74.7 %             rate
-Backlog, latest slice start behind its   none         588 clocks         rate
-schedule
+Backlog, latest slice start behind its   none, taken  588 clocks         rate
+schedule                                 as at most
+                                         64 clocks
 Clocks for 1,500 slices                  21,600       22,042             rate
 Candidates per clock                                  0.479              rate
 Worst latency, slice trailer in to       128 clocks   132 clocks         rate
