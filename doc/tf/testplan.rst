@@ -164,22 +164,22 @@ random        Gaps, random backpressure, malformations, stray beats, skips,
 The design review cases of the track finder are covered as listed below.
 The checkers named are those in ``rtl/tf/sva``, which are on in every run.
 
-======= ================================================================ ===============
-Case    Run                                                              Test
-======= ================================================================ ===============
-TF-01   Output held for 2,500 clocks while empty and full slices          backpressure
+======= ================================================================== ============
+Case    Run                                                                Test
+======= ================================================================== ============
+TF-01   Output held for 2,500 clocks while empty and full slices           backpressure
         arrive, every packet checked afterwards; output FIFO and credit
         assertions
-TF-02   Epoch changes, skips and discarded slices in a row under          epoch
+TF-02   Epoch changes, skips and discarded slices in a row under           epoch
         traffic; STATUS idle with every slot free at the end
-TF-03   Geometry write during the drain after a disable answers           enable
+TF-03   Geometry write during the drain after a disable answers            enable
         PSLVERR and changes nothing; a write while idle takes effect; the
         first step after ENABLE is not adjacent
-TF-04   Slices on consecutive clocks at the nominal load; hold-off        rate
+TF-04   Slices on consecutive clocks at the nominal load; hold-off         rate
         fraction against 5 %
-TF-05   Missing trailer, alone and twice in a row; every track of the     format
+TF-05   Missing trailer, alone and twice in a row; every track of the      format
         following slice found
-======= ================================================================ ===============
+======= ================================================================== ============
 
 6 Results
 =========
@@ -188,9 +188,10 @@ TF-05   Missing trailer, alone and twice in a row; every track of the     format
 --------
 
 The results below are those of ``make tf-test`` with seed 1 on the default
-build and the six end builds, at commit 9b3f817. Every failed run is a run of ``rate``, which
-misses its throughput and latency targets (section 6.2) while every packet
-it checks equals the model. It stays in the suite as a known issue.
+build and the six end builds, at commit 9b3f817. Every failed run is a run
+of ``rate``, which misses its throughput and latency targets (section 6.2)
+while every packet it checks equals the model. It stays in the suite as a
+known issue.
 
 ==================== ============ ======== ======== ===============================
 Target               Simulator    Passed   Failed   Failed runs
