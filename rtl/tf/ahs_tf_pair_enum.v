@@ -24,7 +24,10 @@ module ahs_tf_pair_enum #(
     input  wire [      2*H-1:0] sr_outer,
     input  wire [      2*H-1:0] sr_first_outer,
     input  wire [          3:0] sr_count,
-    input  wire [         15:0] sr_cap,
+    input  wire [  $clog2(H):0] sr_inner_prev_count,
+    input  wire [  $clog2(H):0] sr_inner_cur_count,
+    input  wire [  $clog2(H):0] sr_outer_prev_count,
+    input  wire [  $clog2(H):0] sr_outer_cur_count,
     input  wire [         15:0] sr_seeds,
     output wire                 sr_pop,
 
@@ -80,6 +83,7 @@ module ahs_tf_pair_enum #(
     localparam INDEX_W  = $clog2(H);
     localparam NUMBER_W = INDEX_W + 1;
     localparam CREDIT_W = $clog2(OUT_DEPTH) + 1;
+    localparam PAIR_W   = 2 * INDEX_W + 3;
     localparam GROUP_W  = 8;
     localparam BIT_IW   = 3;
     localparam GROUPS   = 2 * H / GROUP_W;
@@ -331,9 +335,56 @@ module ahs_tf_pair_enum #(
         end
     end
 
-    // Step counts for the trailer. Cap drops are added one clock after the
-    // load of their seed, which is still ahead of the trailer because every
-    // seed record issues at least one candidate.
+    // ------------------------------------------------------------------------
+    // Cap drops of each seed, from its match counts
+    // ------------------------------------------------------------------------
+    // The pairs of a seed are counted in two stages after its load. The
+    // trailer issues at the earliest two clocks after the load of the last
+    // seed, and its record takes the step's cap drops one stage later still.
+    reg                 c1_valid_q;
+    reg                 c1_seed_prev_q;
+    reg  [         3:0] c1_count_q;
+    reg  [NUMBER_W-1:0] c1_inner_prev_q;
+    reg  [NUMBER_W-1:0] c1_inner_cur_q;
+    reg  [NUMBER_W-1:0] c1_outer_prev_q;
+    reg  [NUMBER_W-1:0] c1_outer_cur_q;
+    reg                 c2_valid_q;
+    reg  [         3:0] c2_count_q;
+    reg  [  PAIR_W-1:0] c2_pairs_q;
+
+    wire [  PAIR_W-1:0] outer_all;
+    wire [  PAIR_W-1:0] outer_for_prev;
+    wire [  PAIR_W-1:0] seed_pairs;
+    wire [  PAIR_W-1:0] seed_caps;
+
+    assign outer_all      = {{(PAIR_W - NUMBER_W) {1'b0}}, c1_outer_prev_q} + {{(PAIR_W - NUMBER_W) {1'b0}}, c1_outer_cur_q};
+    assign outer_for_prev = c1_seed_prev_q ? {{(PAIR_W - NUMBER_W) {1'b0}}, c1_outer_cur_q} : outer_all;
+    assign seed_pairs     = ({{(PAIR_W - NUMBER_W) {1'b0}}, c1_inner_cur_q} * outer_all)
+        + ({{(PAIR_W - NUMBER_W) {1'b0}}, c1_inner_prev_q} * outer_for_prev);
+    assign seed_caps = c2_pairs_q - {{(PAIR_W - 4) {1'b0}}, c2_count_q};
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            c1_valid_q <= 1'b0;
+            c2_valid_q <= 1'b0;
+        end else begin
+            c1_valid_q <= load && (sr_kind == AHS_TF_KIND_TRACK);
+            c2_valid_q <= c1_valid_q;
+        end
+    end
+
+    always @(posedge clk) begin
+        c1_seed_prev_q  <= sr_seed_prev;
+        c1_count_q      <= sr_count;
+        c1_inner_prev_q <= sr_inner_prev_count;
+        c1_inner_cur_q  <= sr_inner_cur_count;
+        c1_outer_prev_q <= sr_outer_prev_count;
+        c1_outer_cur_q  <= sr_outer_cur_count;
+        c2_count_q      <= c1_count_q;
+        c2_pairs_q      <= seed_pairs;
+    end
+
+    // Step counts for the trailer
     assign cands_base = fire_header ? 16'd0 : step_cands_q;
     assign caps_base  = fire_header ? 16'd0 : step_caps_q;
 
@@ -344,8 +395,10 @@ module ahs_tf_pair_enum #(
             ev_cap_drops <= 16'd0;
         end else begin
             step_cands_q <= add_saturate(cands_base, {15'd0, fire_pair});
-            step_caps_q  <= add_saturate(caps_base, ev_cap_drops);
-            ev_cap_drops <= (load && (sr_kind == AHS_TF_KIND_TRACK)) ? sr_cap : 16'd0;
+            step_caps_q <= add_saturate(
+                caps_base, c2_valid_q ? {{(16 - PAIR_W) {1'b0}}, seed_caps} : 16'd0
+            );
+            ev_cap_drops <= c2_valid_q ? {{(16 - PAIR_W) {1'b0}}, seed_caps} : 16'd0;
         end
     end
 
@@ -376,7 +429,6 @@ module ahs_tf_pair_enum #(
             step_record[AHS_TF_ST_UNUSED_LSB+:AHS_TF_CNT_W] = rec_unused;
             step_record[AHS_TF_ST_SEEDS_LSB+:AHS_TF_CNT_W] = seeds_q;
             step_record[AHS_TF_ST_CANDS_LSB+:AHS_TF_CNT_W] = step_cands_q;
-            step_record[AHS_TF_ST_CAP_LSB+:AHS_TF_CNT_W] = step_caps_q;
         end
     end
 
@@ -451,6 +503,9 @@ module ahs_tf_pair_enum #(
             fi_y    <= rd_y;
             fi_z    <= rd_z;
             fi_step <= e1_step_q;
+            if (e1_kind_q == AHS_TF_KIND_TRAILER) begin
+                fi_step[AHS_TF_ST_CAP_LSB+:AHS_TF_CNT_W] <= step_caps_q;
+            end
         end
     end
 

@@ -49,7 +49,10 @@ module ahs_tf_seed_scan #(
     output wire [      2*H-1:0] sr_outer,
     output wire [      2*H-1:0] sr_first_outer,
     output wire [          3:0] sr_count,
-    output wire [         15:0] sr_cap,
+    output wire [  $clog2(H):0] sr_inner_prev_count,
+    output wire [  $clog2(H):0] sr_inner_cur_count,
+    output wire [  $clog2(H):0] sr_outer_prev_count,
+    output wire [  $clog2(H):0] sr_outer_cur_count,
     output wire [         15:0] sr_seeds,
     input  wire                 sr_pop,
 
@@ -63,16 +66,13 @@ module ahs_tf_seed_scan #(
     // Sizes and codes
     // ------------------------------------------------------------------------
     // verilog_format: off
-    localparam INDEX_W   = $clog2(H);
-    localparam FILL_W    = INDEX_W + 1;
-    localparam HALF_W    = INDEX_W + 1;
-    localparam SIDE_W    = INDEX_W + 2;
-    localparam PAIR_W    = 2 * INDEX_W + 3;
-    localparam ZB_W      = AHS_TF_COORD_W + 2;
+    localparam INDEX_W    = $clog2(H);
+    localparam FILL_W     = INDEX_W + 1;
+    localparam ZB_W       = AHS_TF_COORD_W + 2;
     localparam FIFO_DEPTH = 16;
-    localparam FIFO_AW   = 4;
-    localparam RESERVE_W = FIFO_AW + 1;
-    localparam REC_W     = 2 + 2 + 2 + 1 + INDEX_W + 3 * 2 * H + 4 + 16 + 16;
+    localparam FIFO_AW    = 4;
+    localparam RESERVE_W  = FIFO_AW + 1;
+    localparam REC_W      = 2 + 2 + 2 + 1 + INDEX_W + 3 * 2 * H + 4 + 4 * FILL_W + 16;
 
     localparam [RESERVE_W-1:0] RESERVE_FULL = FIFO_DEPTH;
 
@@ -89,6 +89,8 @@ module ahs_tf_seed_scan #(
     // ------------------------------------------------------------------------
     // Step control, one record per clock
     // ------------------------------------------------------------------------
+    // The last-seed flags and the next index are registered ahead, because
+    // they select the seed fetched for the following clock.
     reg  [          1:0] state_q;
     reg  [          1:0] step_cur_q;
     reg  [          1:0] step_prev_q;
@@ -106,25 +108,32 @@ module ahs_tf_seed_scan #(
 
     reg  [          1:0] state_next;
     reg  [  INDEX_W-1:0] index_next;
-    wire                 room;
+    wire                 idle;
+    reg                  room;
+    wire [RESERVE_W-1:0] reserved_next;
     wire                 issue;
     wire                 issue_seed;
-    wire                 last_prev;
-    wire                 last_cur;
+    reg                  last_prev_q;
+    reg                  last_cur_q;
+    reg  [  INDEX_W-1:0] index_plus_q;
+    wire [   FILL_W-1:0] seeds_prev_next;
+    wire [   FILL_W-1:0] seeds_cur_next;
     wire [          1:0] issue_kind;
+    wire [          1:0] issue_cur;
+    wire [          1:0] issue_prev;
     wire                 push;
     wire                 drop;
     wire                 bypass;
 
-    assign room = (reserved_q != RESERVE_FULL);
-    assign sq_take = room && (state_q == SCAN_IDLE) && sq_valid;
-    assign issue = sq_take || (room && (state_q != SCAN_IDLE));
+    assign idle = (state_q == SCAN_IDLE);
+    assign sq_take = room && idle && sq_valid;
+    assign issue = sq_take || (room && !idle);
     assign issue_seed = room && ((state_q == SCAN_PREV) || (state_q == SCAN_CUR));
-    assign last_prev = ({1'b0, seed_index_q} == seeds_prev_q - 1'b1);
-    assign last_cur = ({1'b0, seed_index_q} == seeds_cur_q - 1'b1);
-    assign issue_kind = (state_q == SCAN_IDLE) ? AHS_TF_KIND_HEADER
-                      : (state_q == SCAN_TRAILER) ? AHS_TF_KIND_TRAILER : AHS_TF_KIND_TRACK;
-
+    assign seeds_prev_next = idle ? sq_seeds_prev : seeds_prev_q;
+    assign seeds_cur_next = idle ? sq_seeds_cur : seeds_cur_q;
+    assign issue_kind     = idle ? AHS_TF_KIND_HEADER : (state_q == SCAN_TRAILER) ? AHS_TF_KIND_TRAILER : AHS_TF_KIND_TRACK;
+    assign issue_cur = idle ? sq_slot : step_cur_q;
+    assign issue_prev = idle ? sq_prev_slot : step_prev_q;
 
     always @(*) begin
         state_next = state_q;
@@ -145,7 +154,7 @@ module ahs_tf_seed_scan #(
             SCAN_PREV: begin
                 if (room) begin
                     index_next = seed_index_q + 1'b1;
-                    if (last_prev) begin
+                    if (last_prev_q) begin
                         index_next = {INDEX_W{1'b0}};
                         state_next = (seeds_cur_q != {FILL_W{1'b0}}) ? SCAN_CUR : SCAN_TRAILER;
                     end
@@ -154,7 +163,7 @@ module ahs_tf_seed_scan #(
             SCAN_CUR: begin
                 if (room) begin
                     index_next = seed_index_q + 1'b1;
-                    if (last_cur) begin
+                    if (last_cur_q) begin
                         index_next = {INDEX_W{1'b0}};
                         state_next = SCAN_TRAILER;
                     end
@@ -168,6 +177,8 @@ module ahs_tf_seed_scan #(
         endcase
     end
 
+    // The step registers follow the queue head while idle, so they hold the
+    // settings of the clock in which the step is taken
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             state_q         <= SCAN_IDLE;
@@ -177,6 +188,9 @@ module ahs_tf_seed_scan #(
             seeds_prev_q    <= {FILL_W{1'b0}};
             seeds_cur_q     <= {FILL_W{1'b0}};
             seed_index_q    <= {INDEX_W{1'b0}};
+            index_plus_q    <= {{(INDEX_W - 1) {1'b0}}, 1'b1};
+            last_prev_q     <= 1'b0;
+            last_cur_q      <= 1'b0;
             wt_q            <= 2'd0;
             wp_in_q         <= 16'd0;
             wz_in_q         <= 16'd0;
@@ -188,7 +202,10 @@ module ahs_tf_seed_scan #(
             ev_seed      <= issue_seed;
             state_q      <= state_next;
             seed_index_q <= index_next;
-            if (sq_take) begin
+            index_plus_q <= index_next + 1'b1;
+            last_prev_q  <= ({1'b0, index_next} == seeds_prev_next - 1'b1);
+            last_cur_q   <= ({1'b0, index_next} == seeds_cur_next - 1'b1);
+            if (idle) begin
                 step_cur_q      <= sq_slot;
                 step_prev_q     <= sq_prev_slot;
                 step_adjacent_q <= sq_adjacent;
@@ -209,34 +226,153 @@ module ahs_tf_seed_scan #(
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             reserved_q <= {RESERVE_W{1'b0}};
+            room       <= 1'b1;
         end else begin
-            reserved_q <= reserved_q + {{(RESERVE_W - 1) {1'b0}}, issue}
-                - {{(RESERVE_W - 1) {1'b0}}, drop} - {{(RESERVE_W - 1) {1'b0}}, sr_pop};
+            reserved_q <= reserved_next;
+            room       <= (reserved_next != RESERVE_FULL);
         end
     end
 
-    // ------------------------------------------------------------------------
-    // Seed fields, fetched one clock ahead of the issue
-    // ------------------------------------------------------------------------
-    reg  [       15:0] seed_phi_q;
-    reg  [       15:0] seed_z_q;
-    reg  [        1:0] seed_tick_q;
+    assign reserved_next = reserved_q + {{(RESERVE_W - 1) {1'b0}}, issue} - {{(RESERVE_W - 1) {1'b0}}, drop}
+        - {{(RESERVE_W - 1) {1'b0}}, sr_pop};
 
-    wire [        1:0] fetch_slot;
-    wire [INDEX_W+1:0] fetch_entry;
+    // ------------------------------------------------------------------------
+    // Window bounds of the next seed, formed one clock ahead of its issue
+    // ------------------------------------------------------------------------
+    localparam BOUNDS_W = 8 + 2 + 2 + 2 * 16 + 2 * 16 + 2 * ZB_W + 2 * ZB_W;
 
-    assign fetch_slot  = (state_next == SCAN_PREV) ? (sq_take ? sq_prev_slot : step_prev_q)
-                                                   : (sq_take ? sq_slot : step_cur_q);
-    assign fetch_entry = {fetch_slot, index_next};
+    reg  [BOUNDS_W-1:0] bounds_q;
+    reg  [BOUNDS_W-1:0] first_q          [0:2];
+    reg  [         7:0] first_time_prev_q[0:2];
+    reg                 first_issue_q;
+    wire [BOUNDS_W-1:0] first_bounds;
+    wire [BOUNDS_W-1:0] seed_bounds_now;
+    wire [         7:0] b_time_ok_q;
+    wire [         1:0] b_phi_all_q;
+    wire [         1:0] b_phi_wrap_q;
+    wire [    2*16-1:0] b_phi_lo_q;
+    wire [    2*16-1:0] b_phi_hi_q;
+    wire [  2*ZB_W-1:0] b_z_lo_q;
+    wire [  2*ZB_W-1:0] b_z_hi_q;
+
+    wire                fetch_last;
+    wire                fetch_prev;
+    wire                first_prev;
+    wire [ INDEX_W-1:0] fetch_index;
+    wire [ INDEX_W+1:0] fetch_entry;
+    wire [BOUNDS_W-1:0] step_bounds;
+
+    // Inside a step the next seed follows the step registers. The first
+    // seed of a step is entry 0 of one slot, so the bounds of entry 0 of
+    // every slot are formed each clock with the settings of that clock, and
+    // the first seed after a take picks its own. The compare reads the step
+    // registers alone, which follow the queue head while idle.
+    assign fetch_last  = ((state_q == SCAN_PREV) && last_prev_q) || ((state_q == SCAN_CUR) && last_cur_q);
+    assign fetch_prev = (state_q == SCAN_PREV) && !(room && last_prev_q);
+    assign fetch_index = !room ? seed_index_q : fetch_last ? {INDEX_W{1'b0}} : index_plus_q;
+    assign fetch_entry = {fetch_prev ? step_prev_q : step_cur_q, fetch_index};
+    assign first_prev = (seeds_prev_q != {FILL_W{1'b0}});
+
+    assign step_bounds = seed_bounds(
+        field16(
+            win_mid_phi, fetch_entry
+        ),
+        field16(
+            win_mid_z, fetch_entry
+        ),
+        {
+            !fetch_prev, field2(win_mid_tick, fetch_entry)
+        },
+        wt_q,
+        wp_in_q,
+        wz_in_q,
+        wp_out_q,
+        wz_out_q
+    );
+
+    generate
+        for (gk = 0; gk < 3; gk = gk + 1) begin : g_first
+            wire [15:0] phi;
+            wire [15:0] z;
+            wire [ 1:0] tick;
+
+            assign phi = win_mid_phi[16*H*gk+:16];
+            assign z = win_mid_z[16*H*gk+:16];
+            assign tick = win_mid_tick[2*H*gk+:2];
+
+            always @(posedge clk) begin
+                first_q[gk] <= seed_bounds(
+                    phi, z, {1'b1, tick}, cfg_wt, cfg_wp_in, cfg_wz_in, cfg_wp_out, cfg_wz_out
+                );
+                first_time_prev_q[gk] <= time_window({1'b0, tick}, cfg_wt);
+            end
+        end
+    endgenerate
+
+    assign first_bounds = first_prev ? {first_time_prev_q[step_prev_q], first_q[step_prev_q][BOUNDS_W-9:0]}
+                                     : first_q[step_cur_q];
+    assign seed_bounds_now = first_issue_q ? first_bounds : bounds_q;
+    assign {b_time_ok_q, b_phi_all_q, b_phi_wrap_q, b_phi_lo_q, b_phi_hi_q, b_z_lo_q, b_z_hi_q} = seed_bounds_now;
 
     // Seeds are taken by count, so the middle valid bits are not read
     wire unused_mid_valid = ^win_mid_valid;
 
-    always @(posedge clk) begin
-        seed_phi_q  <= field16(win_mid_phi, fetch_entry);
-        seed_z_q    <= field16(win_mid_z, fetch_entry);
-        seed_tick_q <= field2(win_mid_tick, fetch_entry);
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            first_issue_q <= 1'b0;
+        end else begin
+            first_issue_q <= sq_take;
+        end
     end
+
+    always @(posedge clk) begin
+        bounds_q <= step_bounds;
+    end
+
+    // Bounds of a seed: time window, then azimuth and z intervals, outer in
+    // the upper half of each field
+    // Ticks of B - 1 and B, numbered 0 to 7, within the time window of a
+    // seed
+    function [7:0] time_window;
+        input [2:0] seed_time;
+        input [1:0] wt;
+        reg [2:0] time_diff;
+        integer tick;
+        begin
+            for (tick = 0; tick < 8; tick = tick + 1) begin
+                time_diff         = (tick[2:0] >= seed_time) ? tick[2:0] - seed_time : seed_time - tick[2:0];
+                time_window[tick] = ({1'b0, time_diff} <= {2'b00, wt});
+            end
+        end
+    endfunction
+
+    function [BOUNDS_W-1:0] seed_bounds;
+        input [15:0] phi;
+        input [15:0] z;
+        input [2:0] seed_time;
+        input [1:0] wt;
+        input [15:0] wp_in;
+        input [15:0] wz_in;
+        input [15:0] wp_out;
+        input [15:0] wz_out;
+        begin
+            seed_bounds = {
+                time_window(seed_time, wt),
+                wp_out[15],
+                wp_in[15],
+                phi_wraps(phi, wp_out),
+                phi_wraps(phi, wp_in),
+                phi - wp_out,
+                phi - wp_in,
+                phi + wp_out,
+                phi + wp_in,
+                z_extend(z) - {2'b00, wz_out},
+                z_extend(z) - {2'b00, wz_in},
+                z_extend(z) + {2'b00, wz_out},
+                z_extend(z) + {2'b00, wz_in}
+            };
+        end
+    endfunction
 
     function [15:0] field16;
         input [3*H*16-1:0] bus;
@@ -253,73 +389,6 @@ module ahs_tf_seed_scan #(
             field2 = bus[{entry, 1'b0}+:2];
         end
     endfunction
-
-    // ------------------------------------------------------------------------
-    // Stage 1 : record issued with the window bounds of its seed
-    // ------------------------------------------------------------------------
-    reg                   r1_valid_q;
-    reg     [        1:0] r1_kind_q;
-    reg                   r1_seed_prev_q;
-    reg     [INDEX_W-1:0] r1_seed_index_q;
-    reg     [        1:0] r1_cur_q;
-    reg     [        1:0] r1_prev_q;
-    reg                   r1_adjacent_q;
-    reg     [        3:0] r1_cand_max_q;
-    reg     [       15:0] r1_seeds_q;
-    reg     [        7:0] r1_time_ok_q;
-    reg     [        1:0] r1_phi_all_q;
-    reg     [        1:0] r1_phi_wrap_q;
-    reg     [   2*16-1:0] r1_phi_lo_q;
-    reg     [   2*16-1:0] r1_phi_hi_q;
-    reg     [ 2*ZB_W-1:0] r1_z_lo_q;
-    reg     [ 2*ZB_W-1:0] r1_z_hi_q;
-
-    wire    [        2:0] seed_time;
-    reg     [        7:0] time_ok;
-    reg     [        3:0] time_diff;
-    integer               k;
-
-    // Time relative to the start of B - 1, in ticks
-    assign seed_time = {state_q == SCAN_CUR, seed_tick_q};
-
-    always @(*) begin
-        for (k = 0; k < 8; k = k + 1) begin
-            time_diff = (k[2:0] >= seed_time) ? {1'b0, k[2:0] - seed_time} : {1'b0, seed_time - k[2:0]};
-            time_ok[k] = (time_diff <= {2'b00, wt_q});
-        end
-    end
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            r1_valid_q <= 1'b0;
-        end else begin
-            r1_valid_q <= issue;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (issue) begin
-            r1_kind_q <= issue_kind;
-            r1_seed_prev_q <= (state_q == SCAN_PREV);
-            r1_seed_index_q <= seed_index_q;
-            r1_cur_q <= sq_take ? sq_slot : step_cur_q;
-            r1_prev_q <= sq_take ? sq_prev_slot : step_prev_q;
-            r1_adjacent_q <= sq_take ? sq_adjacent : step_adjacent_q;
-            r1_cand_max_q <= cand_max_q;
-            r1_seeds_q      <= {{(16 - FILL_W) {1'b0}}, seeds_prev_q} + {{(16 - FILL_W) {1'b0}}, seeds_cur_q};
-            r1_time_ok_q <= time_ok;
-            r1_phi_all_q <= {wp_out_q[15], wp_in_q[15]};
-            r1_phi_wrap_q <= {phi_wraps(seed_phi_q, wp_out_q), phi_wraps(seed_phi_q, wp_in_q)};
-            r1_phi_lo_q <= {seed_phi_q - wp_out_q, seed_phi_q - wp_in_q};
-            r1_phi_hi_q <= {seed_phi_q + wp_out_q, seed_phi_q + wp_in_q};
-            r1_z_lo_q <= {
-                z_extend(seed_z_q) - {2'b00, wz_out_q}, z_extend(seed_z_q) - {2'b00, wz_in_q}
-            };
-            r1_z_hi_q <= {
-                z_extend(seed_z_q) + {2'b00, wz_out_q}, z_extend(seed_z_q) + {2'b00, wz_in_q}
-            };
-        end
-    end
 
     // The azimuth interval crosses zero when phi - w or phi + w leaves the
     // 16-bit range. A window of half a turn or more takes every azimuth.
@@ -339,18 +408,18 @@ module ahs_tf_seed_scan #(
     endfunction
 
     // ------------------------------------------------------------------------
-    // Stage 2 : every inner and outer entry of slots B - 1 and B at once
+    // Stage 1 : every inner and outer entry of slots B - 1 and B at once
     // ------------------------------------------------------------------------
-    reg                r2_valid_q;
-    reg  [        1:0] r2_kind_q;
-    reg                r2_seed_prev_q;
-    reg  [INDEX_W-1:0] r2_seed_index_q;
-    reg  [        1:0] r2_cur_q;
-    reg  [        1:0] r2_prev_q;
-    reg  [        3:0] r2_cand_max_q;
-    reg  [       15:0] r2_seeds_q;
-    reg  [    2*H-1:0] r2_inner_q;
-    reg  [    2*H-1:0] r2_outer_q;
+    reg                r1_valid_q;
+    reg  [        1:0] r1_kind_q;
+    reg                r1_seed_prev_q;
+    reg  [INDEX_W-1:0] r1_seed_index_q;
+    reg  [        1:0] r1_cur_q;
+    reg  [        1:0] r1_prev_q;
+    reg  [        3:0] r1_cand_max_q;
+    reg  [       15:0] r1_seeds_q;
+    reg  [    2*H-1:0] r1_inner_q;
+    reg  [    2*H-1:0] r1_outer_q;
 
     wire [    2*H-1:0] match           [0:1];
 
@@ -379,21 +448,21 @@ module ahs_tf_seed_scan #(
                 assign valid_bus = win_out_valid;
             end
 
-            assign phi_all  = r1_phi_all_q[gk];
-            assign phi_wrap = r1_phi_wrap_q[gk];
-            assign phi_lo   = r1_phi_lo_q[16*gk+:16];
-            assign phi_hi   = r1_phi_hi_q[16*gk+:16];
-            assign z_lo     = r1_z_lo_q[ZB_W*gk+:ZB_W];
-            assign z_hi     = r1_z_hi_q[ZB_W*gk+:ZB_W];
+            assign phi_all  = b_phi_all_q[gk];
+            assign phi_wrap = b_phi_wrap_q[gk];
+            assign phi_lo   = b_phi_lo_q[16*gk+:16];
+            assign phi_hi   = b_phi_hi_q[16*gk+:16];
+            assign z_lo     = b_z_lo_q[ZB_W*gk+:ZB_W];
+            assign z_hi     = b_z_hi_q[ZB_W*gk+:ZB_W];
 
             for (gh = 0; gh < 2; gh = gh + 1) begin : g_half
                 wire [1:0] slot;
                 wire       half_open;
                 wire [3:0] time_ok_half;
 
-                assign slot         = (gh == 1) ? r1_cur_q : r1_prev_q;
-                assign half_open    = (gh == 1) || r1_adjacent_q;
-                assign time_ok_half = r1_time_ok_q[4*gh+:4];
+                assign slot         = (gh == 1) ? step_cur_q : step_prev_q;
+                assign half_open    = (gh == 1) || step_adjacent_q;
+                assign time_ok_half = b_time_ok_q[4*gh+:4];
 
                 for (ge = 0; ge < H; ge = ge + 1) begin : g_entry
                     wire [    15:0] phi;
@@ -462,6 +531,127 @@ module ahs_tf_seed_scan #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+            r1_valid_q <= 1'b0;
+        end else begin
+            r1_valid_q <= issue;
+        end
+    end
+
+    always @(posedge clk) begin
+        r1_kind_q <= issue_kind;
+        r1_seed_prev_q <= (state_q == SCAN_PREV);
+        r1_seed_index_q <= seed_index_q;
+        r1_cur_q <= issue_cur;
+        r1_prev_q <= issue_prev;
+        r1_cand_max_q <= cand_max_q;
+        r1_seeds_q      <= {{(16 - FILL_W) {1'b0}}, seeds_prev_q} + {{(16 - FILL_W) {1'b0}}, seeds_cur_q};
+        r1_inner_q <= match[0];
+        r1_outer_q <= match[1];
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 2 : exactly-once mask, match counts and candidates of the seed
+    // ------------------------------------------------------------------------
+    // A seed in B - 1 pairs an inner hit of B - 1 only with an outer hit of
+    // B. Inner hits of B - 1 that find no such outer hit are removed here, so
+    // every inner hit left yields at least one pair in the enumerator.
+    reg                r2_valid_q;
+    reg  [        1:0] r2_kind_q;
+    reg                r2_seed_prev_q;
+    reg  [INDEX_W-1:0] r2_seed_index_q;
+    reg  [        1:0] r2_cur_q;
+    reg  [        1:0] r2_prev_q;
+    reg  [       15:0] r2_seeds_q;
+    reg  [    2*H-1:0] r2_inner_q;
+    reg  [    2*H-1:0] r2_outer_q;
+    reg  [    2*H-1:0] r2_first_outer_q;
+    reg  [ FILL_W-1:0] r2_inner_prev_q;
+    reg  [ FILL_W-1:0] r2_inner_cur_q;
+    reg  [ FILL_W-1:0] r2_outer_prev_q;
+    reg  [ FILL_W-1:0] r2_outer_cur_q;
+    reg  [        3:0] r2_count_q;
+
+    wire [    2*H-1:0] cur_half;
+    wire [    2*H-1:0] inner_kept;
+    wire [    2*H-1:0] first_outer;
+    wire [ FILL_W-1:0] inner_prev_count;
+    wire [ FILL_W-1:0] inner_cur_count;
+    wire [ FILL_W-1:0] outer_prev_count;
+    wire [ FILL_W-1:0] outer_cur_count;
+    wire [   FILL_W:0] outer_all_count;
+    wire [        3:0] inner_prev_low;
+    wire [        3:0] inner_cur_low;
+    wire [        3:0] outer_all_low;
+    wire [        3:0] outer_cur_low;
+    wire [        3:0] outer_prev_side;
+    wire [        8:0] pairs_low;
+    wire [        3:0] pairs_capped;
+
+    assign cur_half = {{H{1'b1}}, {H{1'b0}}};
+    assign inner_kept  = (r1_seed_prev_q && !(|r1_outer_q[2*H-1:H])) ? (r1_inner_q & cur_half) : r1_inner_q;
+    assign first_outer = (r1_seed_prev_q && (|inner_kept[H-1:0])) ? (r1_outer_q & cur_half) : r1_outer_q;
+
+    ahs_tf_popcount #(
+        .N(H)
+    ) u_count_inner_prev (
+        .bits (r1_inner_q[H-1:0]),
+        .count(inner_prev_count)
+    );
+
+    ahs_tf_popcount #(
+        .N(H)
+    ) u_count_inner_cur (
+        .bits (r1_inner_q[2*H-1:H]),
+        .count(inner_cur_count)
+    );
+
+    ahs_tf_popcount #(
+        .N(H)
+    ) u_count_outer_prev (
+        .bits (r1_outer_q[H-1:0]),
+        .count(outer_prev_count)
+    );
+
+    ahs_tf_popcount #(
+        .N(H)
+    ) u_count_outer_cur (
+        .bits (r1_outer_q[2*H-1:H]),
+        .count(outer_cur_count)
+    );
+
+    // Candidates of the seed, min(pairs, CAND_MAX). Every count is clamped to
+    // 15 first, which leaves any product of 15 or more at 15 or more, so the
+    // small products give the same minimum as the exact pair count.
+    assign outer_all_count = {1'b0, outer_prev_count} + {1'b0, outer_cur_count};
+    assign inner_prev_low = clamp15({1'b0, inner_prev_count});
+    assign inner_cur_low = clamp15({1'b0, inner_cur_count});
+    assign outer_all_low = clamp15(outer_all_count);
+    assign outer_cur_low = clamp15({1'b0, outer_cur_count});
+    assign outer_prev_side = r1_seed_prev_q ? outer_cur_low : outer_all_low;
+    assign pairs_low = {1'b0, product8(
+        inner_cur_low, outer_all_low
+    )} + {1'b0, product8(
+        inner_prev_low, outer_prev_side
+    )};
+    assign pairs_capped = (pairs_low > {5'd0, r1_cand_max_q}) ? r1_cand_max_q : pairs_low[3:0];
+
+    function [7:0] product8;
+        input [3:0] a;
+        input [3:0] b;
+        begin
+            product8 = {4'd0, a} * {4'd0, b};
+        end
+    endfunction
+
+    function [3:0] clamp15;
+        input [FILL_W:0] count;
+        begin
+            clamp15 = (count > 15) ? 4'd15 : count[3:0];
+        end
+    endfunction
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
             r2_valid_q <= 1'b0;
         end else begin
             r2_valid_q <= r1_valid_q;
@@ -469,203 +659,62 @@ module ahs_tf_seed_scan #(
     end
 
     always @(posedge clk) begin
-        if (r1_valid_q) begin
-            r2_kind_q       <= r1_kind_q;
-            r2_seed_prev_q  <= r1_seed_prev_q;
-            r2_seed_index_q <= r1_seed_index_q;
-            r2_cur_q        <= r1_cur_q;
-            r2_prev_q       <= r1_prev_q;
-            r2_cand_max_q   <= r1_cand_max_q;
-            r2_seeds_q      <= r1_seeds_q;
-            r2_inner_q      <= match[0];
-            r2_outer_q      <= match[1];
-        end
-    end
-
-    // ------------------------------------------------------------------------
-    // Stage 3 : exactly-once mask and match counts
-    // ------------------------------------------------------------------------
-    // A seed in B - 1 pairs an inner hit of B - 1 only with an outer hit of
-    // B. Inner hits of B - 1 that find no such outer hit are removed here, so
-    // every inner hit left yields at least one pair in the enumerator.
-    reg                r3_valid_q;
-    reg  [        1:0] r3_kind_q;
-    reg                r3_seed_prev_q;
-    reg  [INDEX_W-1:0] r3_seed_index_q;
-    reg  [        1:0] r3_cur_q;
-    reg  [        1:0] r3_prev_q;
-    reg  [        3:0] r3_cand_max_q;
-    reg  [       15:0] r3_seeds_q;
-    reg  [    2*H-1:0] r3_inner_q;
-    reg  [    2*H-1:0] r3_outer_q;
-    reg  [    2*H-1:0] r3_first_outer_q;
-    reg  [ HALF_W-1:0] r3_inner_prev_q;
-    reg  [ HALF_W-1:0] r3_inner_cur_q;
-    reg  [ HALF_W-1:0] r3_outer_prev_q;
-    reg  [ HALF_W-1:0] r3_outer_cur_q;
-
-    wire [    2*H-1:0] cur_half;
-    wire [    2*H-1:0] inner_kept;
-    wire [    2*H-1:0] first_outer;
-    wire [ HALF_W-1:0] inner_prev_count;
-    wire [ HALF_W-1:0] inner_cur_count;
-    wire [ HALF_W-1:0] outer_prev_count;
-    wire [ HALF_W-1:0] outer_cur_count;
-
-    assign cur_half = {{H{1'b1}}, {H{1'b0}}};
-    assign inner_kept  = (r2_seed_prev_q && !(|r2_outer_q[2*H-1:H])) ? (r2_inner_q & cur_half) : r2_inner_q;
-    assign first_outer = (r2_seed_prev_q && (|inner_kept[H-1:0])) ? (r2_outer_q & cur_half) : r2_outer_q;
-
-    ahs_tf_popcount #(
-        .N(H)
-    ) u_count_inner_prev (
-        .bits (inner_kept[H-1:0]),
-        .count(inner_prev_count)
-    );
-
-    ahs_tf_popcount #(
-        .N(H)
-    ) u_count_inner_cur (
-        .bits (inner_kept[2*H-1:H]),
-        .count(inner_cur_count)
-    );
-
-    ahs_tf_popcount #(
-        .N(H)
-    ) u_count_outer_prev (
-        .bits (r2_outer_q[H-1:0]),
-        .count(outer_prev_count)
-    );
-
-    ahs_tf_popcount #(
-        .N(H)
-    ) u_count_outer_cur (
-        .bits (r2_outer_q[2*H-1:H]),
-        .count(outer_cur_count)
-    );
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            r3_valid_q <= 1'b0;
-        end else begin
-            r3_valid_q <= r2_valid_q;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (r2_valid_q) begin
-            r3_kind_q        <= r2_kind_q;
-            r3_seed_prev_q   <= r2_seed_prev_q;
-            r3_seed_index_q  <= r2_seed_index_q;
-            r3_cur_q         <= r2_cur_q;
-            r3_prev_q        <= r2_prev_q;
-            r3_cand_max_q    <= r2_cand_max_q;
-            r3_seeds_q       <= r2_seeds_q;
-            r3_inner_q       <= inner_kept;
-            r3_outer_q       <= r2_outer_q;
-            r3_first_outer_q <= first_outer;
-            r3_inner_prev_q  <= inner_prev_count;
-            r3_inner_cur_q   <= inner_cur_count;
-            r3_outer_prev_q  <= outer_prev_count;
-            r3_outer_cur_q   <= outer_cur_count;
-        end
-    end
-
-    // ------------------------------------------------------------------------
-    // Stage 4 : pairs of the seed
-    // ------------------------------------------------------------------------
-    reg                r4_valid_q;
-    reg  [        1:0] r4_kind_q;
-    reg                r4_seed_prev_q;
-    reg  [INDEX_W-1:0] r4_seed_index_q;
-    reg  [        1:0] r4_cur_q;
-    reg  [        1:0] r4_prev_q;
-    reg  [        3:0] r4_cand_max_q;
-    reg  [       15:0] r4_seeds_q;
-    reg  [    2*H-1:0] r4_inner_q;
-    reg  [    2*H-1:0] r4_outer_q;
-    reg  [    2*H-1:0] r4_first_outer_q;
-    reg  [ PAIR_W-1:0] r4_pairs_q;
-
-    wire [ SIDE_W-1:0] outer_all;
-    wire [ SIDE_W-1:0] outer_for_prev;
-    wire [ PAIR_W-1:0] pairs;
-
-    assign outer_all = {1'b0, r3_outer_prev_q} + {1'b0, r3_outer_cur_q};
-    assign outer_for_prev = r3_seed_prev_q ? {1'b0, r3_outer_cur_q} : outer_all;
-    assign pairs = ({{(PAIR_W - HALF_W) {1'b0}}, r3_inner_cur_q} * {{(PAIR_W - SIDE_W) {1'b0}}, outer_all})
-        + ({{(PAIR_W - HALF_W) {1'b0}}, r3_inner_prev_q} * {{(PAIR_W - SIDE_W) {1'b0}}, outer_for_prev});
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            r4_valid_q <= 1'b0;
-        end else begin
-            r4_valid_q <= r3_valid_q;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (r3_valid_q) begin
-            r4_kind_q        <= r3_kind_q;
-            r4_seed_prev_q   <= r3_seed_prev_q;
-            r4_seed_index_q  <= r3_seed_index_q;
-            r4_cur_q         <= r3_cur_q;
-            r4_prev_q        <= r3_prev_q;
-            r4_cand_max_q    <= r3_cand_max_q;
-            r4_seeds_q       <= r3_seeds_q;
-            r4_inner_q       <= r3_inner_q;
-            r4_outer_q       <= r3_outer_q;
-            r4_first_outer_q <= r3_first_outer_q;
-            r4_pairs_q       <= pairs;
-        end
+        r2_kind_q        <= r1_kind_q;
+        r2_seed_prev_q   <= r1_seed_prev_q;
+        r2_seed_index_q  <= r1_seed_index_q;
+        r2_cur_q         <= r1_cur_q;
+        r2_prev_q        <= r1_prev_q;
+        r2_seeds_q       <= r1_seeds_q;
+        r2_inner_q       <= inner_kept;
+        r2_outer_q       <= r1_outer_q;
+        r2_first_outer_q <= first_outer;
+        r2_inner_prev_q  <= inner_prev_count;
+        r2_inner_cur_q   <= inner_cur_count;
+        r2_outer_prev_q  <= outer_prev_count;
+        r2_outer_cur_q   <= outer_cur_count;
+        r2_count_q       <= pairs_capped;
     end
 
     // ------------------------------------------------------------------------
     // Record FIFO
     // ------------------------------------------------------------------------
     // A seed without a pair leaves the pipeline here and costs the
-    // enumerator no clock.
+    // enumerator no clock. A record that finds the FIFO empty goes straight
+    // to the enumerator.
     reg  [FIFO_AW-1:0] fifo_wr_q;
     reg  [FIFO_AW-1:0] fifo_rd_q;
     reg  [  FIFO_AW:0] fifo_used_q;
 
-    wire [ PAIR_W-1:0] cand_limit;
-    wire               capped;
-    wire [        3:0] issue_count;
-    wire [ PAIR_W-1:0] cap_drops;
     wire [  REC_W-1:0] push_record;
     wire [  REC_W-1:0] head_record;
+    wire               fifo_empty;
+    wire               fifo_write;
+    wire               fifo_read;
 
-    assign cand_limit = {{(PAIR_W - 4) {1'b0}}, r4_cand_max_q};
-    assign capped = (r4_pairs_q > cand_limit);
-    assign issue_count = capped ? r4_cand_max_q : r4_pairs_q[3:0];
-    assign cap_drops = capped ? r4_pairs_q - cand_limit : {PAIR_W{1'b0}};
-    assign push        = r4_valid_q && ((r4_kind_q != AHS_TF_KIND_TRACK) || (r4_pairs_q != {PAIR_W{1'b0}}));
-    assign drop = r4_valid_q && !push;
+    assign push = r2_valid_q && ((r2_kind_q != AHS_TF_KIND_TRACK) || (r2_count_q != 4'd0));
+    assign drop = r2_valid_q && !push;
 
     assign push_record = {
-        r4_kind_q,
-        r4_cur_q,
-        r4_prev_q,
-        r4_seed_prev_q,
-        r4_seed_index_q,
-        r4_inner_q,
-        r4_outer_q,
-        r4_first_outer_q,
-        issue_count,
-        {{(16 - PAIR_W) {1'b0}}, cap_drops},
-        r4_seeds_q
+        r2_kind_q,
+        r2_cur_q,
+        r2_prev_q,
+        r2_seed_prev_q,
+        r2_seed_index_q,
+        r2_inner_q,
+        r2_outer_q,
+        r2_first_outer_q,
+        r2_count_q,
+        r2_inner_prev_q,
+        r2_inner_cur_q,
+        r2_outer_prev_q,
+        r2_outer_cur_q,
+        r2_seeds_q
     };
 
-    // A record that finds the FIFO empty goes straight to the enumerator
-    wire fifo_empty;
-    wire fifo_write;
-    wire fifo_read;
-
     assign fifo_empty = (fifo_used_q == {(FIFO_AW + 1) {1'b0}});
-    assign bypass     = push && fifo_empty && sr_pop;
+    assign bypass = push && fifo_empty && sr_pop;
     assign fifo_write = push && !bypass;
-    assign fifo_read  = sr_pop && !fifo_empty;
+    assign fifo_read = sr_pop && !fifo_empty;
 
     ahs_dc_ram #(
         .DEPTH(FIFO_DEPTH),
@@ -697,8 +746,9 @@ module ahs_tf_seed_scan #(
 
     assign sr_valid = !fifo_empty || push;
     assign {sr_kind, sr_cur_slot, sr_prev_slot, sr_seed_prev, sr_seed_index, sr_inner, sr_outer, sr_first_outer,
-            sr_count, sr_cap, sr_seeds} = fifo_empty ? push_record : head_record;
+            sr_count, sr_inner_prev_count, sr_inner_cur_count, sr_outer_prev_count, sr_outer_cur_count,
+            sr_seeds} = fifo_empty ? push_record : head_record;
 
-    assign scan_idle = (state_q == SCAN_IDLE) && (reserved_q == {RESERVE_W{1'b0}});
+    assign scan_idle = idle && (reserved_q == {RESERVE_W{1'b0}});
 
 endmodule
