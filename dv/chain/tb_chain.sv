@@ -707,6 +707,9 @@ module tb_chain;
     endcase
   endfunction
 
+  int miss_pairs;
+  int miss_place;
+
   function automatic int miss_reason(input chain_track_t ct);
     tf_hit_t h[3];
     tf_fit_t f;
@@ -716,7 +719,6 @@ module tb_chain;
     tf_hit_t outer[$];
     int      top;
     int      at[3];
-    int      issued;
 
     // Alone, the triplet must pass the windows and cuts
     top = ct.bucket[0];
@@ -751,17 +753,19 @@ module tb_chain;
     foreach (outer[i]) if (outer[i].word[31:5] == ct.word[2][31:5] && outer[i].prev == h[2].prev) at[2] = i;
     if (at[0] < 0 || at[1] < 0 || at[2] < 0) return MISS_STORE;
 
-    // Pairs of its seed issued ahead of it
-    issued = 0;
+    // Pairs of its seed, and its place among them
+    miss_pairs = 0;
+    miss_place = -1;
     foreach (inner[i]) begin
       if (!tf_calc::in_window(inner[i], seeds[at[1]], settings.wp_in, settings.wz_in, settings.wt)) continue;
       foreach (outer[o]) begin
         if (!tf_calc::in_window(outer[o], seeds[at[1]], settings.wp_out, settings.wz_out, settings.wt)) continue;
         if (seeds[at[1]].prev && inner[i].prev && outer[o].prev) continue;
-        if (i == at[0] && o == at[2]) return (issued >= settings.cand_max) ? MISS_CAP : MISS_UNKNOWN;
-        issued++;
+        if (i == at[0] && o == at[2]) miss_place = miss_pairs;
+        miss_pairs++;
       end
     end
+    if (miss_place >= settings.cand_max) return MISS_CAP;
     return MISS_UNKNOWN;
   endfunction
 
@@ -819,8 +823,9 @@ module tb_chain;
               $sformatf("track %s lost to the cap in a step without cap drops", triple));
       if (kind != MISS_CUTS && shown < 10) begin
         shown++;
-        $display("  delivered track not found (%s): %s in buckets %0d %0d %0d", miss_name(kind), triple,
-                 tracks[i].bucket[0], tracks[i].bucket[1], tracks[i].bucket[2]);
+        $display("  delivered track not found (%s): %s in buckets %0d %0d %0d, pair %0d of %0d of its seed",
+                 miss_name(kind), triple, tracks[i].bucket[0], tracks[i].bucket[1], tracks[i].bucket[2],
+                 miss_place + 1, miss_pairs);
       end
       check(kind != MISS_UNKNOWN && kind != MISS_STEP,
             $sformatf("delivered track %s not found, %s", triple, miss_name(kind)));
