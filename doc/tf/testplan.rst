@@ -256,3 +256,118 @@ The following are not covered by the tests above:
   files of ``rtl/tf`` without the checkers, 94.9 % of the lines with every
   point covered (842 of 887) and 89.8 % of the line and branch points
   (1,123 of 1,250), with no exclusions reviewed.
+
+8 Chained Test
+==============
+
+8.1 Set-up
+----------
+
+The chained testbench (``dv/chain/tb_chain.sv``) connects the sorter
+(``ahs_top``) directly to the track finder, both at their default builds,
+so that the sorter's output stream is the finder's input stream. The
+450 MHz sort clock drives both blocks, the sorter's links run at 125 MHz,
+and the finder's reset pin is the sorter's sort-domain reset pin. The
+link BFMs, APB4 master, output sink and reference model of the sorter's
+testbench and the generator, track sink, reference model and
+double-precision check of the finder's testbench are used unchanged, with
+one APB4 master for each block.
+
+The sorter is set up as in its use-case-1 test: LATENESS 750, the links
+locked with empty frames, then TS_RESET and RUN_START. Before the run
+starts, the finder is given the test geometry of section 12 of the
+specification and is enabled, with its windows and cuts at their reset
+values.
+
+8.2 Stimulus
+------------
+
+Tracks arrive as a Poisson stream of 0.25 per link clock, one per 32 ns
+bucket on average, each drawn from the finder's generator. Link ``l``
+carries the sensor of geometry entry ``l``. The crossing of each layer
+becomes a sensor hit on its link with the crossed column and row, a random
+time over threshold and the 11-bit timestamp of the track time plus 0 or
++-1 tick. Each hit reaches its link after a lateness drawn uniformly from
+0 to 250 ticks (2 us). The link BFMs add noise hits, uniform in column and
+row, at 0.1375 hits per link clock, so that each of the 12 links carries
+25 Mhit/s in all, as in use case 1. Traffic lasts 16 us (``+TRAFFIC_US``
+sets another length). The sensors are then stopped, every queued hit is
+sent, and a DRAIN ends the run.
+
+8.3 Checks
+----------
+
+The checks of the test are listed below. Every one runs on every slice,
+packet or track of the run.
+
+============== ===============================================================
+Check          Passes when
+============== ===============================================================
+Sorter output  The sorter's sink, which sees every beat that the finder
+               accepts, finds each slice well formed, and the sorter's model
+               predicts the bucket of every hit that left and the trailer
+               drops by cause. Input equals output plus the counted drops,
+               and the statistics of every link agree with the model.
+Handshake      A slice beat that waits for the finder stays stable.
+Packets        The finder's model, fed with the beats that the finder
+               accepted, predicts every packet bit for bit, with the track
+               beats compared as a multiset.
+Accuracy       Every track meets the double-precision bounds of section 7.5
+               wherever they apply.
+Finder totals  Every slice is one step with no format failure. After the
+               run the finder, once disabled, is idle with every slot free,
+               and every counter equals the model.
+Acceptance     Every generated track whose three hits the sorter delivered,
+               in equal or adjacent buckets, is in the packet of the step of
+               its last bucket, and no track is found twice. A missing track
+               passes only when the step records checked by the model explain
+               it: the triplet alone fails the windows or cuts, one of its
+               hits was a store drop, its pair lay beyond CAND_MAX among the
+               pairs of its seed in a step that counted cap drops, or the two
+               steps were not adjacent.
+============== ===============================================================
+
+The make target ``chain-test`` builds one Verilator binary and runs the
+test (``+TEST=chain``) in both simulators. A run passes when it exits
+without an error and its last line reports zero failed checks.
+
+8.4 Results
+-----------
+
+The results below are those of ``make chain-test`` with seed 1 at commit
+b029f3d. Both simulators pass with 49,198 checks each and give the same
+figures.
+
+======================================== ====================================
+Figure                                   Measured
+======================================== ====================================
+Hits sent by the links                   4,816 in 433 frames
+Slices out of the sorter                 507, with 4,816 hits and no drop
+Packets out of the finder                507, with 1,328 tracks, every one
+                                         checked against double precision
+Generated tracks                         525
+Delivered whole by the sorter            525
+Found by the finder                      499
+Delivered, not found                     26, each a cap drop
+Slice beat waiting for the finder        17.6 % of the clocks of full slices
+Simulated time                           29 us
+Run time, four-state simulator           8 to 12 s
+Run time, Verilator                      22 to 29 s, after a build of about
+                                         2 minutes on two cores
+======================================== ====================================
+
+Seeds 2 to 7 were also run in the four-state simulator, outside the make
+target, and passed. Every generated track was delivered whole, and 23 to
+29 of about 500 per seed were lost to cap drops. At the nominal load with
+noise, the finder therefore finds about 95 % of the generated tracks in
+the acceptance. The target of section 13 of the specification, 99 %, is
+stated for noise-free tracks only, and every loss is counted.
+
+8.5 Not Run
+-----------
+
+The chained test runs one seed in CI, at the default builds only, with
+the finder's output always ready. It applies no reset to either block
+during traffic and does not start from a random state. The latency and
+throughput targets of either block are not checked here, because the
+sorter's use-case tests and the finder's ``rate`` test measure them.
