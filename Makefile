@@ -278,7 +278,7 @@ tf-synth:
 # Chained test: the sorter's slices into the track finder
 # ----------------------------------------------------------------------------
 CHAIN_F          := dv/chain/chain.f
-CHAIN_TESTS      := chain
+CHAIN_TESTS      := chain chain_bp
 
 # Failing tests kept in the suite; each one is listed in the README
 CHAIN_KNOWN_FAIL :=

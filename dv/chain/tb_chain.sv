@@ -841,7 +841,7 @@ module tb_chain;
   // ==========================================================================
   // The chained run
   // ==========================================================================
-  task automatic test_chain();
+  task automatic test_chain(input real track_ready);
     int        traffic_us;
     longint    waited;
     int        quiet;
@@ -849,6 +849,7 @@ module tb_chain;
 
     if (!$value$plusargs("TRAFFIC_US=%d", traffic_us)) traffic_us = 16;
     defaults();
+    sink_ready_prob = track_ready;
     reset_all();
 
     // Track finder: test geometry, reset windows and cuts, enabled
@@ -924,6 +925,8 @@ module tb_chain;
              $time, slice_log.size(), out_words.size(), packets_checked, tracks_checked, accuracy_applied);
     $display("[%0t] chain: a slice beat waited for the finder in %0.2f %% of the %0d clocks of full slices", $time,
              100.0 * real'(slice_held_cycles) / real'(run_cycles > 0 ? run_cycles : 1), run_cycles);
+    if (track_ready < 1.0)
+      $display("[%0t] chain: track output ready low in %0d clocks", $time, sink_low_cycles);
     check_tracks();
   endtask
 
@@ -948,8 +951,11 @@ module tb_chain;
     hdr_epochs.push_back(0);
     $display("[%0t] test %s seed %0d LINKS %0d BUCKETS %0d SLOTS %0d H %0d OUT_DEPTH %0d", $time, test_name, seed,
              LINKS, BUCKETS, SLOTS, H, OUT_DEPTH);
-    if (test_name == "chain") test_chain();
-    else check(1'b0, $sformatf("no test named %s", test_name));
+    case (test_name)
+      "chain":    test_chain(1.0);
+      "chain_bp": test_chain(0.25);
+      default:    check(1'b0, $sformatf("no test named %s", test_name));
+    endcase
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed > 0) $fatal(1, "test %s failed", test_name);
     $finish;
