@@ -7,7 +7,7 @@ module ahs_tf_rsqrt (
     // squared length, never zero
     input wire [33:0] rsqrt_n,
 
-    // results, y and e after 7 clocks, len after 10
+    // results, y and e after 7 clocks, len after 9 without a register
     output wire [16:0] rsqrt_y,
     output wire [ 4:0] rsqrt_e,
     output wire [21:0] rsqrt_len
@@ -154,14 +154,13 @@ module ahs_tf_rsqrt (
     );
 
     // ------------------------------------------------------------------------
-    // Stages 8 to 10: length
+    // Stages 8 and 9: length
     // ------------------------------------------------------------------------
     wire [M_W+Y_W-1:0] my_s9;
     wire [E_W-1:0] e_s9;
     /* verilator lint_off UNUSEDSIGNAL */
     wire [M_W+Y_W-1:0] length_shifted;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg [LEN_W-1:0] len_s10;
 
     ahs_tf_mul #(
         .A_W(M_W),
@@ -183,12 +182,9 @@ module ahs_tf_rsqrt (
         .delay_out(e_s9)
     );
 
+    // The shifted length is not registered here: the fit adds the two chord
+    // lengths in the same clock.
     assign length_shifted = my_s9 >> (LEN_FIX + e_s9);
-
-    always @(posedge clk) begin
-        len_s10 <= length_shifted[LEN_W-1:0];
-    end
-
-    assign rsqrt_len = len_s10;
+    assign rsqrt_len      = length_shifted[LEN_W-1:0];
 
 endmodule

@@ -9,7 +9,7 @@
 // Only the count fields of the step record are checked.
 /* verilator lint_off UNUSEDSIGNAL */
 module ahs_tf_fit_chk #(
-    parameter LATENCY = 27
+    parameter LATENCY = 24
 ) (
     input wire         clk,
     input wire         rst_n,
@@ -22,7 +22,7 @@ module ahs_tf_fit_chk #(
     input wire [  2:0] ev_reject,
     input wire         ev_track,
     input wire         fit_idle,
-    input wire [ 25:0] stage_valid,
+    input wire [ 22:0] stage_valid,
     input wire [ 33:0] unit_shifted_0,
     input wire [ 33:0] unit_shifted_1,
     input wire [ 33:0] unit_shifted_2,
@@ -49,12 +49,12 @@ module ahs_tf_fit_chk #(
     localparam [35:0] THREE_2_34 = 36'hC_0000_0000;
 
     // stages at which the range checks apply (stage_valid bit = stage - 1)
-    localparam STAGE_RESIDUAL = 10;
-    localparam STAGE_YR = 12;
-    localparam STAGE_UNIT = 14;
-    localparam STAGE_CROSS = 17;
-    localparam STAGE_RECIP_RESIDUAL = 19;
-    localparam STAGE_GR = 21;
+    localparam STAGE_RESIDUAL = 9;
+    localparam STAGE_YR = 11;
+    localparam STAGE_UNIT = 13;
+    localparam STAGE_CROSS = 16;
+    localparam STAGE_RECIP_RESIDUAL = 17;
+    localparam STAGE_GR = 19;
 
     wire out_header = fo_valid && (fo_kind == KIND_HEADER);
     wire out_trailer = fo_valid && (fo_kind == KIND_TRAILER);
@@ -94,7 +94,7 @@ module ahs_tf_fit_chk #(
     else $error("track event does not match a track out");
 
     a_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) fit_idle |-> !fo_valid && (stage_valid == 26'd0))
+    assert property (@(posedge clk) disable iff (!rst_n) fit_idle |-> !fo_valid && (stage_valid == 23'd0))
     else $error("fit idle with an item inside");
 
     // ------------------------------------------------------------------------
