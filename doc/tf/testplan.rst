@@ -294,6 +294,12 @@ row, at 0.1375 hits per link clock, so that each of the 12 links carries
 sets another length). The sensors are then stopped, every queued hit is
 sent, and a DRAIN ends the run.
 
+The test ``chain`` keeps the finder's output always ready. The test
+``chain_bp`` runs the same traffic with the output ready at random in a
+quarter of the clocks, less than the packets need, so that the finder's
+credits stop its enumerator, its input stalls and the backpressure reaches
+the sorter.
+
 8.3 Checks
 ----------
 
@@ -327,47 +333,55 @@ Acceptance     Every generated track whose three hits the sorter delivered,
                steps were not adjacent.
 ============== ===============================================================
 
-The make target ``chain-test`` builds one Verilator binary and runs the
-test (``+TEST=chain``) in both simulators. A run passes when it exits
-without an error and its last line reports zero failed checks.
+The make target ``chain-test`` builds one Verilator binary and runs both
+tests in both simulators. A run passes when it exits without an error and
+its last line reports zero failed checks.
 
 8.4 Results
 -----------
 
 The results below are those of ``make chain-test`` with seed 1 at commit
-b029f3d. Both simulators pass with 49,198 checks each and give the same
-figures.
+cd7e278. Both simulators pass both tests and give the same figures. The
+two tests see the same traffic, so they differ only in the handshakes.
 
-======================================== ====================================
-Figure                                   Measured
-======================================== ====================================
-Hits sent by the links                   4,816 in 433 frames
-Slices out of the sorter                 507, with 4,816 hits and no drop
-Packets out of the finder                507, with 1,328 tracks, every one
-                                         checked against double precision
-Generated tracks                         525
-Delivered whole by the sorter            525
-Found by the finder                      499
-Delivered, not found                     26, each a cap drop
-Slice beat waiting for the finder        17.6 % of the clocks of full slices
-Simulated time                           29 us
-Run time, four-state simulator           8 to 12 s
-Run time, Verilator                      22 to 29 s, after a build of about
-                                         2 minutes on two cores
-======================================== ====================================
+======================================== ================== ==================
+Figure                                   chain              chain_bp
+======================================== ================== ==================
+Checks passed                            49,198             69,794
+Hits sent by the links                   4,816 in 433       4,816 in 433
+                                         frames             frames
+Slices out of the sorter                 507, with 4,816    507, with 4,816
+                                         hits, no drop      hits, no drop
+Packets out of the finder                507, with 1,328    507, with 1,328
+                                         tracks             tracks
+Tracks checked against double precision  1,328              1,328
+Generated tracks                         525                525
+Delivered whole by the sorter            525                525
+Found by the finder                      499                499
+Delivered, not found                     26, each a cap     26, each a cap
+                                         drop               drop
+Slice beat waiting for the finder,       17.6 %             60.4 %
+share of the clocks of full slices
+Simulated time                           29 us              34 us
+Run time, four-state simulator           7 to 12 s          4 to 7 s
+Run time, Verilator                      22 to 34 s         39 s
+======================================== ================== ==================
 
-Seeds 2 to 7 were also run in the four-state simulator, outside the make
-target, and passed. Every generated track was delivered whole, and 23 to
-29 of about 500 per seed were lost to cap drops. At the nominal load with
-noise, the finder therefore finds about 95 % of the generated tracks in
-the acceptance. The target of section 13 of the specification, 99 %, is
+The Verilator binary takes about 2 to 3 minutes to build on two cores.
+Seeds 2 to 7 of ``chain`` and seeds 2 to 4 of ``chain_bp`` were also run
+in the four-state simulator at the same commit, outside the make target,
+and passed. Every generated track was delivered whole, and 23 to 29 of
+about 500 per seed were lost to cap drops. At the nominal load with noise,
+the finder therefore finds about 95 % of the generated tracks in the
+acceptance. The target of section 13 of the specification, 99 %, is
 stated for noise-free tracks only, and every loss is counted.
 
 8.5 Not Run
 -----------
 
-The chained test runs one seed in CI, at the default builds only, with
-the finder's output always ready. It applies no reset to either block
-during traffic and does not start from a random state. The latency and
+The chained tests run one seed in CI, at the default builds only. They
+apply no reset to either block during traffic and do not start from a
+random state, and the backpressure of ``chain_bp`` is too short to fill
+the sorter's ring. The latency and
 throughput targets of either block are not checked here, because the
 sorter's use-case tests and the finder's ``rate`` test measure them.
