@@ -133,19 +133,24 @@ module ahs_tf_hit_store #(
         end
     endfunction
 
-    // step records
-    reg  [             7:0] epoch_q        [0:SLOTS-1];
-    reg  [            29:0] bucket_q       [0:SLOTS-1];
-    reg  [            31:0] skipped_q      [0:SLOTS-1];
-    reg  [            29:0] seq_q          [0:SLOTS-1];
-    reg  [       SLOTS-1:0] adjacent_q;
-    reg  [             1:0] prev_slot_q    [0:SLOTS-1];
-    reg  [       SLOTS-1:0] lost_q;
-    reg  [    3*FILL_W-1:0] taken_q        [0:SLOTS-1];
-    reg  [        3*16-1:0] drops_q        [0:SLOTS-1];
-    reg  [            15:0] unused_rec_q   [0:SLOTS-1];
+    // slice counts
+    reg  [      FILL_W-1:0] fill_q         [0:LAYERS-1];
+    reg  [            15:0] drop_q         [0:LAYERS-1];
+    reg  [            15:0] unused_q;
 
-    reg  [             2:0] state_q        [0:SLOTS-1];
+    // step records
+    reg  [             7:0] epoch_q        [ 0:SLOTS-1];
+    reg  [            29:0] bucket_q       [ 0:SLOTS-1];
+    reg  [            31:0] skipped_q      [ 0:SLOTS-1];
+    reg  [            29:0] seq_q          [ 0:SLOTS-1];
+    reg  [       SLOTS-1:0] adjacent_q;
+    reg  [             1:0] prev_slot_q    [ 0:SLOTS-1];
+    reg  [       SLOTS-1:0] lost_q;
+    reg  [    3*FILL_W-1:0] taken_q        [ 0:SLOTS-1];
+    reg  [        3*16-1:0] drops_q        [ 0:SLOTS-1];
+    reg  [            15:0] unused_rec_q   [ 0:SLOTS-1];
+
+    reg  [             2:0] state_q        [ 0:SLOTS-1];
     reg  [       SLOTS-1:0] hold_q;
     reg  [       SLOTS-1:0] pending_q;
     reg  [             1:0] load_slot_q;
@@ -280,16 +285,24 @@ module ahs_tf_hit_store #(
     // ------------------------------------------------------------------------
     // Step queue, committed slots in order
     // ------------------------------------------------------------------------
-    reg [1:0] queue_q       [0:SLOTS-1];
-    reg [1:0] queue_count_q;
+    // A slice that ends while the queue is empty is offered at once, and the
+    // scan may take it in the clock of its end.
+    reg  [1:0] queue_q       [0:SLOTS-1];
+    reg  [1:0] queue_count_q;
+    wire       commit_now;
+    wire       queue_empty;
+    wire [1:0] head_slot;
 
-    assign sq_valid = (queue_count_q != 2'd0);
-    assign sq_slot = queue_q[0];
-    assign sq_prev_slot = prev_slot_q[queue_q[0]];
-    assign sq_adjacent = adjacent_q[queue_q[0]];
-    assign sq_seeds_cur = taken_q[queue_q[0]][2*FILL_W-1:FILL_W];
-    assign sq_seeds_prev = adjacent_q[queue_q[0]] ? taken_q[prev_slot_q[queue_q[0]]][2*FILL_W-1:FILL_W]
-                                                  : {FILL_W{1'b0}};
+    assign commit_now = gs_commit && loading;
+    assign queue_empty = (queue_count_q == 2'd0);
+    assign head_slot = queue_empty ? load_slot_q : queue_q[0];
+    assign sq_valid = !queue_empty || commit_now;
+    assign sq_slot = head_slot;
+    assign sq_prev_slot = prev_slot_q[head_slot];
+    assign sq_adjacent = adjacent_q[head_slot];
+    assign sq_seeds_cur = queue_empty ? fill_q[1] : taken_q[head_slot][2*FILL_W-1:FILL_W];
+    assign sq_seeds_prev = adjacent_q[head_slot] ? taken_q[prev_slot_q[head_slot]][2*FILL_W-1:FILL_W]
+                                                 : {FILL_W{1'b0}};
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -298,23 +311,20 @@ module ahs_tf_hit_store #(
             end
             queue_count_q <= 2'd0;
         end else begin
-            if (sq_take) begin
+            if (sq_take && !queue_empty) begin
                 queue_q[0] <= queue_q[1];
                 queue_q[1] <= queue_q[2];
             end
-            if (gs_commit && loading) begin
+            if (commit_now && !(sq_take && queue_empty)) begin
                 queue_q[queue_count_q-{1'b0, sq_take}] <= load_slot_q;
             end
-            queue_count_q <= queue_count_q + {1'b0, gs_commit && loading} - {1'b0, sq_take};
+            queue_count_q <= queue_count_q + {1'b0, commit_now} - {1'b0, sq_take};
         end
     end
 
     // ------------------------------------------------------------------------
     // Slice counts and step records
     // ------------------------------------------------------------------------
-    reg [FILL_W-1:0] fill_q[0:LAYERS-1];
-    reg [15:0] drop_q[0:LAYERS-1];
-    reg [15:0] unused_q;
 
     reg [LAYERS-1:0] lane0_take;
     reg [LAYERS-1:0] lane1_take;
@@ -472,18 +482,43 @@ module ahs_tf_hit_store #(
     assign core_idle = (&slot_free) && scan_idle && enum_idle;
 
     // ------------------------------------------------------------------------
-    // Write stage
+    // Entry pointers
     // ------------------------------------------------------------------------
-    // Entry writes land one clock after the hit, while the fill counts move
-    // in the clock of the hit. Nothing reads a slot earlier than two clocks
-    // after its end, so the late write is never seen.
+    // One-hot copy of each fill count, so a window entry is written in the
+    // clock of its hit through a short select path
+    reg [H-1:0] next_entry_q[0:LAYERS-1];
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            for (l = 0; l < LAYERS; l = l + 1) begin
+                next_entry_q[l] <= {{(H - 1) {1'b0}}, 1'b1};
+            end
+        end else if (gs_start) begin
+            for (l = 0; l < LAYERS; l = l + 1) begin
+                next_entry_q[l] <= {{(H - 1) {1'b0}}, 1'b1};
+            end
+        end else begin
+            for (l = 0; l < LAYERS; l = l + 1) begin
+                if (lane0_take[l] && lane1_take[l]) begin
+                    next_entry_q[l] <= next_entry_q[l] << 2;
+                end else if (lane0_take[l] || lane1_take[l]) begin
+                    next_entry_q[l] <= next_entry_q[l] << 1;
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Write stage of the entry banks
+    // ------------------------------------------------------------------------
+    // Bank writes land one clock after the hit, while the fill counts and
+    // window entries move in the clock of the hit. The enumerator reads a
+    // slot several clocks after its end, so the late write is never seen.
     reg [ LAYERS-1:0] w_take0_q;
     reg [ LAYERS-1:0] w_take1_q;
-    reg [INDEX_W-1:0] w_index0_q  [0:LAYERS-1];
-    reg [INDEX_W-1:0] w_index1_q  [0:LAYERS-1];
+    reg [INDEX_W-1:0] w_index0_q [0:LAYERS-1];
+    reg [INDEX_W-1:0] w_index1_q [0:LAYERS-1];
     reg [        1:0] w_slot_q;
-    reg [  WIN_W-1:0] w_fields0_q;
-    reg [  WIN_W-1:0] w_fields1_q;
     reg [ENTRY_W-1:0] w_entry0_q;
     reg [ENTRY_W-1:0] w_entry1_q;
 
@@ -502,11 +537,9 @@ module ahs_tf_hit_store #(
             w_index0_q[l] <= lane0_index[l];
             w_index1_q[l] <= lane1_index[l];
         end
-        w_slot_q    <= load_slot_q;
-        w_fields0_q <= {gh_phi[15:0], gh_z[15:0], gh_word[AHS_TF_TICK_LSB+:AHS_TF_TICK_W]};
-        w_fields1_q <= {gh_phi[31:16], gh_z[31:16], gh_word[32+AHS_TF_TICK_LSB+:AHS_TF_TICK_W]};
-        w_entry0_q  <= {gh_word[31:AHS_TF_HIT_KEEP_LSB], gh_z[15:0], gh_y[15:0], gh_x[15:0]};
-        w_entry1_q  <= {gh_word[63:32+AHS_TF_HIT_KEEP_LSB], gh_z[31:16], gh_y[31:16], gh_x[31:16]};
+        w_slot_q   <= load_slot_q;
+        w_entry0_q <= {gh_word[31:AHS_TF_HIT_KEEP_LSB], gh_z[15:0], gh_y[15:0], gh_x[15:0]};
+        w_entry1_q <= {gh_word[63:32+AHS_TF_HIT_KEEP_LSB], gh_z[31:16], gh_y[31:16], gh_x[31:16]};
     end
 
     // ------------------------------------------------------------------------
@@ -520,7 +553,6 @@ module ahs_tf_hit_store #(
             for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_win_slot
                 for (ge = 0; ge < H; ge = ge + 1) begin : g_win_entry
                     localparam [1:0] SLOT = gs;
-                    localparam [INDEX_W-1:0] ENTRY = ge;
 
                     reg  [WIN_W-1:0] fields_q;
                     reg              valid_q;
@@ -528,15 +560,26 @@ module ahs_tf_hit_store #(
                     wire             write0;
                     wire             write1;
 
-                    assign here   = (w_slot_q == SLOT);
-                    assign write0 = here && w_take0_q[gl] && (w_index0_q[gl] == ENTRY);
-                    assign write1 = here && w_take1_q[gl] && (w_index1_q[gl] == ENTRY);
+                    assign here   = (load_slot_q == SLOT);
+                    assign write0 = here && lane0_take[gl] && next_entry_q[gl][ge];
+                    if (ge == 0) begin : g_first
+                        assign write1 = here && lane1_take[gl] && !lane0_take[gl] && next_entry_q[gl][ge];
+                    end else begin : g_next
+                        assign write1 = here && lane1_take[gl]
+                            && (lane0_take[gl] ? next_entry_q[gl][ge-1] : next_entry_q[gl][ge]);
+                    end
 
                     always @(posedge clk) begin
                         if (write0) begin
-                            fields_q <= w_fields0_q;
+                            fields_q <= {
+                                gh_phi[15:0], gh_z[15:0], gh_word[AHS_TF_TICK_LSB+:AHS_TF_TICK_W]
+                            };
                         end else if (write1) begin
-                            fields_q <= w_fields1_q;
+                            fields_q <= {
+                                gh_phi[31:16],
+                                gh_z[31:16],
+                                gh_word[32+AHS_TF_TICK_LSB+:AHS_TF_TICK_W]
+                            };
                         end
                     end
 

@@ -33,6 +33,7 @@ module ahs_tf_hit_store_chk #(
 );
 
     // verilog_format: off
+    localparam [2:0] SLOT_LOADING  = 3'd1;
     localparam [2:0] SLOT_COMPLETE = 3'd2;
     localparam [2:0] SLOT_ACTIVE   = 3'd3;
     localparam [2:0] SLOT_DONE     = 3'd4;
@@ -171,7 +172,8 @@ module ahs_tf_hit_store_chk #(
     // Slot ownership
     // ------------------------------------------------------------------------
     a_take_complete_slot :
-    assert property (@(posedge clk) disable iff (!checking) sq_take |-> sq_valid && state_taken == SLOT_COMPLETE);
+    assert property (@(posedge clk) disable iff (!checking)
+        sq_take |-> sq_valid && (state_taken == SLOT_COMPLETE || (state_taken == SLOT_LOADING && gs_commit)));
 
     a_take_keeps_previous :
     assert property (@(posedge clk) disable iff (!checking) sq_take && sq_adjacent |-> prev_in_use);
