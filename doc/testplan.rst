@@ -410,9 +410,10 @@ reach it, or why none is known.
 ===============
 
 The proofs run with SymbiYosys on the formal build (2 links, 2 banks, 8
-buckets, 4 slots). The property modules, the proof scripts and the
-environment of the crossing proof are kept in ``formal/``. ``make formal``
-runs every proof of the list below, two at a time, and prints one line per
+buckets, 4 slots), on single units and on the sort domain of the whole
+block. The property modules, the proof scripts and the environment of the
+crossing proof are kept in ``formal/``. ``make formal`` runs every proof of
+the list below but sort_core:deep, two at a time, and prints one line per
 proof with its result and kind. A proof passes only when the proof tool
 ends with PASS, so a failed, undecided or erroring proof, or one that runs
 past its time limit of 400 s, fails the target.
@@ -480,6 +481,36 @@ the crossing, where both clocks and the reset pins change at any step).
        fails.
      - ahs_xing_ctrl, ahs_link_cdc
      - bounded, depth 180 steps
+   * - seq:time
+     - Each slice label that the epoch table gives a read command steps
+       its epoch by no more than the number of epochs begun since the
+       epoch of the previous label began, and keeps the previous base when
+       its epoch does not step. Header epochs count modulo 256, so this is
+       claimed while fewer than 256 epochs have begun in between. No epoch
+       start is pushed into a full table.
+     - ahs_seq_time
+     - induction, depth 8
+   * - seq:read
+     - A read command is issued only for bucket P, below C, once every
+       store has reported the close of P, and only for a bucket after the
+       one read before, so no bucket is read twice. Descriptors leave in
+       strictly increasing sequence order, consecutive unless the ring was
+       loaded in between, and carry the bucket number and epoch of the
+       label taken with their read command. A skipped count is reported
+       only after a skip.
+     - ahs_seq_read
+     - induction, depth 8
+   * - seq:control
+     - Every read command is for a bucket below C whose close every store
+       has reported, by the sequence numbers of the reports. C stays within
+       P to P + BUCKETS, every close token is for bucket C, a pointer load
+       finds the ring empty and never moves C back, a flush stays inside
+       the ring, tokens are sent only while every router is ready, and a
+       skip follows a full ring. The conditions that seq:read assumes of
+       the scheduler are proved here as assertions, together with the
+       properties of seq:read.
+     - ahs_readout_seq with ahs_seq_time and ahs_seq_read
+     - induction, depth 12
    * - sort_core:accounting
      - At every idle and flushed point, hits taken by the routers equal
        hits taken by the packer plus the late, quota and overflow drops.
@@ -490,12 +521,20 @@ the crossing, where both clocks and the reset pins change at any step).
        sequence order, and within an epoch in strictly increasing bucket
        order.
      - ahs_top, sort domain
-     - bounded, depth 26
-   * - sort_core:reach
-     - The first read command (step 22) and the first slice descriptor
-       (step 25) are reached within the depth of sort_core:accounting.
+     - bounded, depth 23
+   * - sort_core:deep
+     - As sort_core:accounting, to the depth at which a tracked hit
+       reaches the packer (sort_core:reach). It runs outside ``make
+       formal`` because of its run time, with ``bash formal/run.sh BUILD
+       sort_core:deep``.
      - ahs_top, sort domain
-     - cover, depth 26
+     - bounded, depth 27
+   * - sort_core:reach
+     - The first read command (step 19), the first slice descriptor
+       (step 22) and a tracked hit taken by the packer (step 26) are
+       reached within the depth of sort_core:deep.
+     - ahs_top, sort domain
+     - cover, depth 27
 
 6.2 Abstractions and Assumptions
 --------------------------------
@@ -528,12 +567,40 @@ named.
        and pointer logic do not depend on the depth or the data. For
        settle the half periods are fixed at 3 steps (link) and 1 step
        (sort) (``formal/ahs_xing_env.v``).
+   * - seq:time
+     - Every input is free, but an epoch starts only with room in the
+       table, as the epoch step of the scheduler requires
+       (``formal/ahs_seq_time_fv.sv``).
+   * - seq:read
+     - Every input is free but for the close side, as seq:control proves
+       it of the scheduler: no close in the cycle of a load or into a full
+       ring, a load only of an empty ring and never back past P once a
+       bucket has been read, a skip only with a load, and a close report
+       from a store only while a close sent to it is pending
+       (``formal/ahs_seq_read_fv.sv``).
+   * - seq:control
+     - Time, time base, LATENESS (up to 1,023, beyond the range of the
+       register), tokens, read results and descriptor ready are free, and
+       so is the reset after the first cycle. The stores report every
+       close once, in the order sent and with its sequence number, and
+       answer every probe once, after it was sent. A probe finds the newest
+       written bucket in P to P + BUCKETS - 1, and no hit while the run is
+       idle. A run marker carries a command, the same on every link, and
+       waits at the head of its chain until it is released or a link-domain
+       reset drops it (``formal/ahs_readout_seq_fv.sv``). The store
+       conditions are assertions in simulation (a_close_report,
+       a_probe_window). No proof covers them, because the store proofs
+       take no tokens and the sort-core proofs do not read the sequencer
+       checkers. The barrier, idle-follow and link-reset assertions of the
+       checker, and the start-table check of ahs_seq_time, are left out
+       (SEQ_ORDER_ONLY) and run in simulation only.
    * - sort_core
      - The crossings, the time synchronizer, the filters, the extenders,
-       the register block and the slice packer are cut points, and their
-       outputs are free but for these assumptions
-       (``formal/ahs_top_fv.sv``): the sort reset is asserted in the first
-       two cycles only, and the link domain never resets or holds the
+       the register block, the slice packer and the sort reset
+       synchronizer are cut points, and their outputs are free but for
+       these assumptions (``formal/ahs_top_fv.sv``): the sort reset pin is
+       asserted in the first two cycles only and the synchronized reset in
+       the first cycle only, and the link domain never resets or holds the
        crossing; the time base is valid, never jumps, and steps by 0 or 1
        tick a cycle; LATENESS is 0 (its limit at 8 buckets) and QUOTA a
        constant from 1 to SLOTS; a marker is held until released, carries
@@ -541,7 +608,13 @@ named.
        idle and DRAIN only in a run; hits arrive only between a RUN_START
        and a DRAIN marker, never while the link's marker waits, and never
        early (at or beyond P + BUCKETS) nor more than 256 buckets below P;
-       the tracked entry is accepted at most once. Descriptor and lane ready are free.
+       the tracked entry is accepted at most once. Descriptor and lane
+       ready are free. With the synchronizer cut the sort domain leaves
+       reset three cycles earlier than behind it, so every later step comes
+       three cycles sooner. For sort_core:reach alone the witness search is
+       narrowed to hits on one link, time advancing one tick every cycle
+       and the packer always ready. A trace found so is a trace of the
+       full environment.
 
 6.3 Assertions in Simulation
 ----------------------------
@@ -562,6 +635,22 @@ in every simulation of ``make test``. They are listed below.
    * - No read before close
      - ``rtl/sva/ahs_top_chk.sv``
      - a_read_after_close
+   * - No read before close, sequencer
+     - ``rtl/sva/ahs_seq_read_chk.sv``, ``rtl/sva/ahs_readout_seq_chk.sv``
+     - a_read_after_close and a_read_once (by close counts),
+       a_rd_closed (by reported sequence numbers)
+   * - Descriptor order and label
+     - ``rtl/sva/ahs_seq_read_chk.sv``
+     - a_desc_order, a_desc_label
+   * - Slice label order
+     - ``rtl/sva/ahs_seq_time_chk.sv``
+     - a_label_order
+   * - Pointer loads and window
+     - ``rtl/sva/ahs_readout_seq_chk.sv``
+     - a_load_empty, a_load_forward, a_ring_window
+   * - Store reports assumed by seq:control
+     - ``rtl/sva/ahs_readout_seq_chk.sv``
+     - a_close_report, a_probe_window
    * - Slice order, one slice per close
      - ``rtl/sva/ahs_top_chk.sv``
      - a_slice_order, a_no_extra_slice
@@ -581,8 +670,9 @@ in every simulation of ``make test``. They are listed below.
 ----------------------
 
 The results of ``make formal`` are listed below, with the time of each
-proof. The whole target took 4 min 32 s on two cores (taskset -c 0,1) of a
-loaded machine.
+proof, and that of sort_core:deep, which was run once on its own. The
+whole target took 6 min 38 s with two proofs at a time, on a shared machine
+that carried other work (load 10 to 15).
 
 .. list-table::
    :header-rows: 1
@@ -595,23 +685,39 @@ loaded machine.
    * - router_track:formal_build
      - pass
      - induction, depth 6
-     - 5 s
+     - 4 s
    * - router_track:two_lanes
      - pass
      - induction, depth 6
      - 5 s
+   * - seq:control
+     - pass
+     - induction, depth 12
+     - 80 s
+   * - seq:read
+     - pass
+     - induction, depth 8
+     - 18 s
+   * - seq:time
+     - pass
+     - induction, depth 8
+     - 180 s
    * - sort_core:accounting
      - pass
-     - bounded, depth 26
-     - 163 s
+     - bounded, depth 23
+     - 253 s
+   * - sort_core:deep
+     - pass
+     - bounded, depth 27
+     - 2,078 s
    * - sort_core:reach
      - pass
-     - cover, depth 26
-     - 42 s
+     - cover, depth 27
+     - 123 s
    * - store:count
      - pass
      - induction, depth 6
-     - 48 s
+     - 51 s
    * - store:fill
      - pass
      - induction, depth 4
@@ -619,19 +725,19 @@ loaded machine.
    * - store:progress
      - pass
      - induction, depth 20
-     - 7 s
+     - 5 s
    * - xing_reset:overlap
      - pass
      - bounded, depth 52
-     - 61 s
+     - 6 s
    * - xing_reset:settle
      - pass
      - bounded, depth 180
-     - 59 s
+     - 19 s
    * - xing_reset:single
      - pass
      - bounded, depth 52
-     - 76 s
+     - 7 s
 
 On the earlier crossing handshake, which loaded HOLD at once whenever both
 resets were seen, xing_reset:single fails at step 48. A link reset and a
@@ -641,21 +747,45 @@ those old echoes, and the reader is released with a stale entry visible.
 The handshake now leaves a HOLD loaded by both resets only after 24 quiet
 sort clocks.
 
+On the release 1.0 sequencer, seq:control fails its induction on
+a_load_forward. The idle follow and the RUN_START load took the close
+target of the current cycle, while target_ahead had been registered from
+the close target of the cycle before. A LATENESS raise of 8 ticks or more
+that reached the sort domain two clocks before such a load dropped the
+target below C in between, and C and P were loaded below C. When the step
+back passed the last bucket read, buckets that had already been output
+closed again and left with repeated sequence numbers. The scheduler now
+loads the target that was compared, which ahs_seq_time keeps with
+target_ahead. The sort-core proofs hold LATENESS at 0, so they could not
+reach the fault.
+
 The proofs leave these parts open:
 
-* The sort-domain proof is bounded at 26 sort clocks. The RUN_START
-  barrier takes the first 15, so the proof covers the first read command
-  and descriptor but no hit reaches a lane within the depth. Accounting,
-  the tracked hit and slice order are therefore proved formally only for
-  the router and the store (by induction) and on the control path of the
-  first slices.
-  The full properties are checked in simulation only.
+* The sort-domain proof of ``make formal`` is bounded at 23 sort clocks,
+  and sort_core:deep at 27 clocks runs outside it. With the reset
+  synchronizer cut, the RUN_START barrier takes the first 12 clocks, a
+  tracked hit is accepted at step 13 and the packer takes it at step 26.
+  sort_core:deep therefore covers traces that carry one hit from the
+  router to the packer, and sort_core:accounting the traces up to the
+  first slice descriptor. No idle point after a hit lies within either
+  depth, so the accounting at idle is shown there only for traces without
+  hits.
+* Read after close and slice order are proved by induction on the
+  sequencer units in every reachable state, under the assumptions of
+  section 6.2 on the close and probe reports of the stores. These are
+  asserted in every simulation but are in no proof.
+* Sequence numbers are compared by their signed 30-bit difference, so the
+  order properties hold between numbers less than 2^29 apart, and a read
+  after a pointer load of 2^28 buckets or more (about 8.6 s of idle time)
+  is not compared with the read before it.
 * Progress is proved for the store's read engine only. The time from a
   close to its read command and the slice packer's share of the latency
   are checked in simulation (a_progress).
 * The slice packer, the filters, the extenders and the link receivers are
   in no proof. Link-domain resets, sort resets after the start and an
-  invalid time base are outside the sort-domain proof.
+  invalid time base are outside the sort-domain proof. The barrier,
+  idle-follow and link-reset assertions of the sequencer run in
+  simulation only.
 * The crossing proofs are bounded. The settling bound is shown at one
   clock ratio (3 to 1) only.
 
