@@ -12,7 +12,8 @@ resets in mid-operation) and recomputed its budgets. A second review of the
 plan later added the cases R-14 to R-19. Each finding below was fixed in the
 plan before the RTL was written, or is marked otherwise. R-20 and R-21 were
 found in the RTL, R-21 by the crossing proof, and changed the architecture
-after it was written. R-22 to R-25 come from a review of that change.
+after it was written. R-22 to R-25 come from a review of that change, and
+R-27 was found by an induction proof of the readout sequencer.
 
 The plan of the track finder was reviewed in the same way, by a reviewer
 who was given the requirements, the sorter's output format and that plan.
@@ -254,6 +255,16 @@ testbenches.
      - A barrier that meets a link-domain reset finishes its flush, and for
        a TS_RESET its epoch step, but releases no markers.
      - reset_link_barrier, a_cancel_no_release, a_reset_leave
+   * - R-27
+     - The ring is idle and C follows the close target. LATENESS is raised
+       by 8 ticks or more so that the new value arrives two sort clocks
+       before a follow step or the load of a RUN_START barrier. The load
+       takes the new, lower target while the check ahead used the old one,
+       so C and P step back and buckets already read close again.
+     - high
+     - The time unit keeps the target it compared, and the load takes that
+       one. Found by the induction proof of the sequencer in the RTL.
+     - formal seq:control (a_load_forward), lateness_full
 
 3 Track Finder Findings
 =======================
