@@ -35,6 +35,12 @@ TESTS = {
 }
 # the track finder's files and their tests; the generated table is left out
 TF_TESTS = {
+    "ahs_tf_slice_rx.v": "tf:format", "ahs_tf_geom.v": "tf:smoke",
+    "ahs_tf_hit_store.v": "tf:epoch", "ahs_tf_seed_scan.v": "tf:corners",
+    "ahs_tf_pair_enum.v": "tf:corners", "ahs_tf_popcount.v": "tf:overload",
+    "ahs_tf_fit.v": "tf:smoke", "ahs_tf_rsqrt.v": "tf:smoke", "ahs_tf_recip.v": "tf:smoke",
+    "ahs_tf_mul.v": "tf:smoke", "ahs_tf_add.v": "tf:smoke", "ahs_tf_delay.v": "tf:smoke",
+    "ahs_tf_track_out.v": "tf:backpressure", "ahs_tf_regs.v": "tf:regs",
 }
 
 SKIP = re.compile(r"^\s*(//|`|input|output|inout|wire|reg|integer|genvar|localparam|"
