@@ -1,0 +1,382 @@
+======================================
+Axbridge-HTS Track Finder Architecture
+======================================
+
+1 Design
+========
+
+The track finder (``ahs_tf_top``) is a chain of seven pipelined units on one
+clock, with a register unit beside it. Flow control works in two places. The
+hit store holds a new slice at the receiver until a bucket slot is free, and
+the output credits hold the pair enumerator while the output FIFO has no
+room. A stopped enumerator stops the seed scan through its record FIFO, and
+the slots then stay in use. The fit takes one item per clock and has no
+stall. All FIFOs and RAMs are flop RAM wrappers (ahs_dc_ram). The block is
+drawn below.
+
+.. code-block:: text
+
+               +------------ st_slot_ready -------------+
+               v                                        |
+    s_axis --> slice_rx --rx_*--> geom --gh_*, gs_*--> hit_store
+               (FIFO, checks)     (table, lanes)       (slots, banks)
+                                                        |        ^
+                                            sq_*, win_* |        | rd_*,
+                                                        v        | rec_*,
+                                                    seed_scan    | sd_*
+                                                        | sr_*   |
+                                                        v        |
+                               +-- fit_credit, ---> pair_enum ---+
+                               |   out_credit           |
+                               |                        | fi_*
+                               |                        v
+                 m_axis <-- track_out <-----fo_*----- fit
+
+    APB4 <--> regs <--> each unit (cfg_*, geo_*, events, idle flags)
+
+Hits leave the receiver two per clock, framed by start, commit and discard
+events, and gain x, y, z and phi in the geometry lanes. The hit store keeps
+them per layer in the slot of their slice and queues the slot as a step at
+its commit. The seed scan compares each middle-layer hit of buckets B - 1
+and B with all inner and outer entries of both buckets at once. The pair
+enumerator turns the matches into candidates, reads their entries and passes
+them to the fit between a header and a trailer marker, and the output unit
+packs tracks and markers into the packet.
+
+2 Slice Receiver
+================
+
+The receiver (ahs_tf_slice_rx) writes each accepted beat into an input FIFO
+of eight entries (``AHS_TF_IN_DEPTH``), with a flag that records a clear
+ENABLE since the last accepted header. ``s_axis_tready`` is the FIFO's
+not-full, gated by the hold of section 9.4 of the Track Finder Interface
+Specification. The head beat is checked and unpacked in place, so a full
+data beat stays at the head for four clocks.
+
+The six checks of section 3.2 of the specification are evaluated on the head
+beat in parallel and reported by priority, once per beat. A header inside a
+slice fails that slice and stays at the head, to be taken as a new slice in
+the next clock. Adjacency (section 4.1) is decided at the header from the
+last committed slice, a flag of any failure since that commit, the disabled
+flag stored with the beat and the skipped count.
+
+A clock of the registered outputs carries either hits on two lanes (lane 1
+valid only with lane 0, the earlier hit) or one event (``rx_start``,
+``rx_commit`` or ``rx_discard``). A header is started only while
+``st_slot_ready`` is high and at least four clocks (``AHS_TF_GEOM_STAGES`` +
+2) after the previous start, so that the store shows the previous allocation
+before the next one is decided. A waiting header holds the FIFO head, and
+the input is held off once the FIFO fills.
+
+3 Geometry Lanes
+================
+
+The geometry unit (ahs_tf_geom) holds the LINKS entries of section 5.1 of the
+specification in flops, reset to zero. It is written only when STATUS showed
+idle at the start of the access, so no slice sees two tables. Each of the two
+lanes has two stages (``AHS_TF_GEOM_STAGES``). Stage 1 registers the entry of
+the hit's link, and a link at or beyond LINKS reads as unused. Stage 2 forms
+each coordinate in one adder tree from the base shifted left by eight and one
+row of the signed step per set bit of the column or row, and keeps bits 23:8,
+which is the floor of section 5.2. A hit of an unused link leaves with
+``gh_unused`` set instead of ``gh_valid``. Slice events are delayed by the
+same two clocks, so they keep their place among the hits.
+
+4 Hit Store
+===========
+
+Each layer of the hit store (ahs_tf_hit_store) has three bucket slots, and a
+slice takes the same slot in all three layers. Slots are allocated in turn.
+A fill count per layer numbers the hits of a slot in arrival order, and lane
+1 takes the index after lane 0 when both hits belong to one layer. A hit that
+finds H entries of its layer is dropped and counted. The slice counts leave
+on ``st_commit`` one clock after ``gs_commit`` and stay in the slot's step
+record with the header fields. The slot states are listed below with their
+STATUS codes.
+
+========= ====== ============================== =============================
+State     STATUS Entered at                     Left at
+========= ====== ============================== =============================
+FREE      0      Reset, discard or release      Allocation at ``gs_start``
+LOADING   1      ``gs_start``                   ``gs_commit``, ``gs_discard``
+COMPLETE  2      ``gs_commit``                  Take by the scan
+ACTIVE    3      Take by the scan               Issue of the step's trailer
+DONE      3      Issue of the step's trailer    Release
+========= ====== ============================== =============================
+
+A slot is pending from its commit until the next slice's start reaches the
+store, because only that header tells whether the next step is adjacent and
+reads the slot. The pending flags are also cleared once the receiver has been
+idle for three clocks, since a slice after a disable is not adjacent. A slot
+is held from the start of an adjacent successor until the successor's step
+ends or its slice is discarded. A slot that is not pending is released in
+the clock after one of these:
+
+* it is DONE and not held,
+* its own step ends and it is not held,
+* the adjacent step that follows it ends.
+
+A discarded slice frees its slot at once and clears the hold on its
+predecessor. A step ends (``sd_valid``) when its trailer issues, the clock
+in which the entries of its last candidate are read. ``st_slot_ready``
+counts a slot released in the current clock as free, because a start issued
+now reaches the store three clocks later.
+
+The window fields (phi, z, the tick T and a valid bit, 35 bits) of all 3H
+entries of a layer are kept in flops, so that a seed is compared with all of
+them in one clock. An entry is written in the clock of its hit through a
+one-hot copy of the fill count, and a slot's valid bits are cleared at its
+allocation. The full entries (hit word bits 31:5, x, y and z, 75 bits) sit in
+two banks per layer, for even and odd indices, so that two hits of one layer
+in one clock go to different banks. A bank holds 3H/2 entries addressed by the
+slot and half the index. Bank writes land one clock after the hit, before any
+read of the slot. Committed slots wait for the scan in a three-entry step
+queue, and a slice that commits into an empty queue is offered in the same
+clock.
+
+5 Seed Scan
+===========
+
+The seed scan (ahs_tf_seed_scan) takes one step at a time and issues one
+record per clock: a header record, the seeds of B - 1 in entry order when
+the step is adjacent, the seeds of B, and a trailer record. The windows and
+CAND_MAX (zero read as one) are latched in the clock of the take. The bounds
+of a seed (azimuth interval with wrap and take-all flags, z interval and a
+mask of the eight ticks of B - 1 and B within WT) are formed one clock ahead
+of its compare, and those of entry 0 of each slot in every clock.
+
+Stage 1 compares the seed with all entries of both buckets on both sides (4H
+compares) and registers two match vectors of 2H bits, numbered as in
+section 6.2 of the specification, with B - 1 masked when the step is not
+adjacent. Stage 2 applies the exactly-once rule. For a seed of B - 1, an
+inner hit of B - 1 is kept only when an outer hit of B matches, and the outer
+vector of the first inner hit is limited to B when that hit lies in B - 1.
+Stage 2 also counts the four halves of the vectors and forms the candidate
+count as the smaller of the pair count and CAND_MAX. A seed record with no
+candidate is dropped there. The others enter a 16-entry record FIFO, or go
+straight to the enumerator when it is empty. The scan reserves an entry for
+each record it issues, so the two stages do not stall.
+
+6 Pair Enumerator
+=================
+
+The pair enumerator (ahs_tf_pair_enum) issues the pairs of its current
+record one per clock, by inner number and then outer number, with a priority
+encoder over groups of eight bits of each vector. The outer vector is
+reloaded for each inner hit, limited to B when the seed and that inner hit
+lie in B - 1. The capped count ends the seed, and the next record loads in
+the clock of its last pair. A marker takes one clock.
+
+An item issues only while the credit count is not zero. The count starts at
+OUT_DEPTH, falls by one per item and rises by one for each ``fit_credit``
+(a rejected candidate) and each ``out_credit`` (a beat sent), both possibly
+in one clock. An item holds its credit from its issue until it is rejected
+or sent, so the output FIFO cannot overflow.
+
+The header marker carries the step record read from the store and the cuts
+(CHARGE, KAPPA_MAX, DZ_MAX) sampled in the clock of its issue. The trailer
+marker carries the Lost flag, the slice counts, the seeds, the candidates
+and the cap drops, which are each seed's pair count less its capped count,
+summed two stages after the record loads. Stage 1 registers the slot and
+index of the three hits, and the banks answer in the same clock. Stage 2
+registers the entries into ``fi_*``, with ``fi_prev`` marking hits of B - 1.
+
+7 Fit
+=====
+
+The fit (ahs_tf_fit) is a fixed pipeline that takes one item per clock. An
+item enters on ``fi_*`` at stage 0 and leaves on ``fo_*`` at stage 24, and
+markers travel in the payload delay line of the hit words. The arithmetic is
+that of section 7 of the specification. The stage at which each result is
+registered is given below.
+
+===== =======================================================================
+Stage Result
+===== =======================================================================
+1     Differences ux, uy, vx, vy, wx, wy, dzba, dzca, 17 bits
+3,4   Six squares, then Nu, Nv and Nw with a zero entering as a carry in
+5     Normalized N, e and RSQRT seed y0, in three ahs_tf_rsqrt units
+7,9   y0 squared, then the residual 3 x 2^34 - m18 q
+11    y, with e delayed to match
+13    ux yu, uy yu, vx yv, vy yv, and the unregistered lengths of u and v
+14    hux, huy, hvx, hvy after their shifts, and the chord sum S
+15    Normalized D, p and RECIP seed g0, in ahs_tf_recip
+16,17 Cross products, then sin and the residual 2^34 - (D >> 5) g0
+19,20 g and the product sin yw, then kappa saturated
+21,22 Products dzca g and frac, then tanl shifted and saturated
+23    dz from one multiply-subtract, and the cut verdict
+24    ``fo_*``, ``fit_credit`` and the events of the verdict
+===== =======================================================================
+
+Each product uses ahs_tf_mul, a two-stage multiply-add. Its first stage
+reduces the partial products and an addend to two words in a carry-save
+tree, and its second adds them in a parallel-prefix adder (ahs_tf_add). A
+signed operand needs only sign extension and a complemented top row, and a
+subtraction from the addend rides in the tree, which gives the residuals and
+dz without a further adder. The multipliers are listed below.
+
+=============================================== ======== ===== ========
+Products                                        Widest   Count Stages
+=============================================== ======== ===== ========
+Squares of the differences                      17 x 17  6     3
+Three square roots (y0 y0, residual, y0 r, len) 18 x 18  12    7 to 13
+Unit components                                 17 x 17  4     13
+Cross products                                  18 x 18  2     16
+Residual and g0 r of the reciprocal             18 x 16  2     17, 19
+kappa, tanl, frac, dz                           18 x 17  4     19 to 23
+=============================================== ======== ===== ========
+
+The length of w is not used, so synthesis removes its multiplier and 29 of
+the 30 remain. The seeds come from two constant tables of 16-bit entries,
+RSQRT (k = 64 to 255) and RECIP (k = 0 to 255), read combinationally in the
+first stage of their unit. Both are in ahs_tf_fit_rom.v, a generated file.
+Its generator, rtl/tf/gen_fit_rom.py, computes the entries of sections 7.2
+and 7.3 of the specification in exact integer arithmetic and formats the
+output with Verible. The two files are committed together.
+
+The cuts of a step are latched from its header marker at stage 23. A
+candidate is tested against curvature, residual and charge in that order,
+with KAPPA_MAX and DZ_MAX taken as unsigned limits on both signs. A passing
+candidate leaves on ``fo_*`` with ``ev_track``. A rejected one pulses
+``fit_credit`` and the ``ev_reject`` bit of its first failing cut instead.
+The rejections of a step are counted and written into its trailer marker.
+
+8 Track Output
+==============
+
+The output unit (ahs_tf_track_out) writes each item from ``fo_*`` as one
+184-bit entry (kind and a 182-bit body) into a FIFO of OUT_DEPTH entries,
+built in column slices of at most 4096 / OUT_DEPTH bits. The head entry is
+turned into its beat of section 8.1 of the specification and loaded into the
+output register whenever that register is empty or its beat is taken. The
+header's epoch, bucket and adjacency are kept and the tracks counted as the
+beats load, so a trailer beat is complete when it loads and does not change
+while it waits. ``out_credit`` pulses one clock after each beat taken.
+
+9 Registers
+===========
+
+The registers unit (ahs_tf_regs) holds the map of section 9 of the
+specification. The address is decoded in the APB setup cycle and registered. A
+write answers in the first access cycle and a read in the second. A geometry
+write is accepted only when STATUS showed idle in the setup cycle. STATUS idle
+is the AND of a clear ENABLE, ``rx_idle`` (input held, FIFO empty, nothing in
+the lanes), ``core_idle`` (every slot free, scan and enumerator empty) and
+``fit_idle``. The 20 counters saturate at 32 bits. Their increments and clears
+are registered together, so a clear meets the events of the same clock and
+restarts the counter at their number.
+
+10 Interfaces Between Units
+===========================
+
+The nets between the units are fixed in ahs_tf_top. The main groups are
+listed below.
+
+===================== ============== =========== ===========================
+Nets                  From           To          Content
+===================== ============== =========== ===========================
+``rx_*``              slice_rx       geom        Two hits or one slice event
+``gh_*``, ``gs_*``    geom           hit_store   The same with positions,
+                                                 two clocks later
+``st_slot_ready``     hit_store      slice_rx    A slot free for a start
+``sq_*``, ``win_*``   hit_store      seed_scan   Next step, window fields
+``sr_*``              seed_scan      pair_enum   Seed records and markers
+``rd_*``, ``rec_*``   hit_store      pair_enum   Entries and step records
+``sd_*``              pair_enum      hit_store   Step end and its slot
+``fi_*``              pair_enum      fit         Markers and candidates
+``fo_*``              fit            track_out   Markers and tracks
+``*_credit``          fit, track_out pair_enum   Credits returned
+``cfg_*``, ``geo_*``  regs           units       Settings, geometry table
+``st_commit*``,       units          regs        Counter events, STATUS
+``ev_*``, ``*_idle``
+===================== ============== =========== ===========================
+
+11 Pipeline Latencies
+=====================
+
+The trailer of a slice whose step has no seed, sent into an empty block with
+``m_axis_tready`` high, takes the clocks below from its acceptance at the
+input to the first clock of the packet trailer on ``m_axis``.
+
+=============================================================== ======
+Segment                                                         Clocks
+=============================================================== ======
+Acceptance to commit in the receiver, nothing ahead in the FIFO 1
+Receiver output register and the two geometry stages            3
+Store commit to the trailer record at the enumerator            3
+Trailer marker issue, in the clock after the header marker      1
+Enumerator read stage and ``fi_*`` register                     2
+Fit                                                             24
+Output FIFO write and output register                           2
+Total                                                           36
+=============================================================== ======
+
+Each seed of the step adds one clock at the scan. Candidates issue one per
+clock, so a step with more candidates than seeds is paced by the enumerator,
+and each candidate can then add a clock. Data beats ahead of the trailer in
+the input FIFO add their unpacking, and a step waits while the scan
+finishes the one before. The credit of an item sent on ``m_axis`` can be
+used again 30 clocks after the item issued, and that of a rejected candidate
+27 clocks after, so any OUT_DEPTH of 32 or more lets the enumerator issue one
+item per clock while the output is ready.
+
+12 Parameters and Sizes
+=======================
+
+The parameters of section 1 of the specification set the sizes below. An
+entry index has log2 H bits and a fill count one more. The fit, the lanes
+and the input FIFO do not depend on them.
+
+======================= ============================ ======================
+Item                    Size                         Default build
+======================= ============================ ======================
+Geometry table          LINKS entries of 130 bits    12 entries
+Window fields           9H entries of 35 bits        288 entries
+Entry banks             6 banks of 3H/2 x 75 bits    6 x 48 entries
+Seed record             6H + 5 log2 H + 31 bits      248 bits, 16 in FIFO
+Output FIFO             OUT_DEPTH x 184 bits         64 entries
+Input FIFO              8 x 292 bits                 8 entries
+======================= ============================ ======================
+
+13 Reset
+========
+
+``rst_n`` enters through the sorter's reset synchronizer, so each unit
+resets asynchronously and leaves reset two or three clocks after the pin
+rises. All control state is reset. Payload registers, datapaths and RAM
+storage are not, and each is read only under a valid bit, state or FIFO
+level that is. After reset ENABLE is clear and the input held, the geometry
+table is zero, all slots are free, the credit count is OUT_DEPTH and
+``m_axis_tvalid`` is low. A packet that was leaving is cut off (section 2.2
+of the specification).
+
+14 Bound Checkers
+=================
+
+Each unit has a checker in rtl/tf/sva, bound into it and compiled into the
+track finder tests, with its assertions disabled in reset. The checks are
+listed below.
+
+===================== =======================================================
+Checker               Checks
+===================== =======================================================
+ahs_tf_slice_rx_chk   Ready low in reset and while held, FIFO bounds, one
+                      event per clock, event nesting, start spacing and
+                      free slot, one format error per discard, idle
+ahs_tf_geom_chk       Two-clock delay of hits and events, event order toward
+                      the store, table writes only with no slice in flight
+ahs_tf_hit_store_chk  Start with a free slot, hits only while loading, take
+                      of a complete slot, no release while a step reads the
+                      slot, no slot left in use once the units are quiet
+ahs_tf_seed_scan_chk  Record order and seed sequence, every seed scanned,
+                      record FIFO and reservation bounds, exactly-once masks
+ahs_tf_pair_enum_chk  Credit bound, issue with a credit, step order, step end
+                      at its trailer, pair order, exactly-once pairs
+ahs_tf_fit_chk        Fixed latency of 24, one outcome per item, trailer
+                      rejection counts, tracks plus rejections equal to the
+                      candidates, ranges of the fixed-point intermediates
+ahs_tf_track_out_chk  Stream held while waiting, beat types, one credit per
+                      beat, FIFO bounds, packet order and trailer fields
+ahs_tf_regs_chk       APB response timing and errors, geometry writes only
+                      when idle, WT and CAND_MAX clamps, counter monotony
+===================== =======================================================
