@@ -178,8 +178,8 @@ TF_END_TESTS := rate corners
 
 # Failing tests kept in the suite; each one is listed in the README, as test,
 # test:simulator or, at an end build, test:build. rate misses the throughput
-# and latency targets at every build.
-TF_KNOWN_FAIL := rate rate:H=16 rate:H=64 rate:LINKS=4 rate:LINKS=16 rate:OUT_DEPTH=32 rate:OUT_DEPTH=128
+# and latency targets at every build but LINKS=16.
+TF_KNOWN_FAIL := rate rate:H=16 rate:H=64 rate:LINKS=4 rate:OUT_DEPTH=32 rate:OUT_DEPTH=128
 
 TF_SIM       = $(BUILD)/tf
 TF_SOURCES   = $(shell cat $(TF_RTL_F) $(TF_TB_F) | grep -v '^+') $(TF_SVA) $(wildcard dv/tf/tests/*.svh)
