@@ -188,10 +188,10 @@ TF-05   Missing trailer, alone and twice in a row; every track of the      forma
 --------
 
 The results below are those of ``make tf-test`` with seed 1 on the default
-build and the six end builds, at commit 9b3f817. Every failed run is a run
+build and the six end builds, at commit b029f3d. Every failed run is a run
 of ``rate``, which misses its throughput and latency targets (section 6.2)
 while every packet it checks equals the model. It stays in the suite as a
-known issue.
+known issue at every build where it fails.
 
 ==================== ============ ======== ======== ===============================
 Target               Simulator    Passed   Failed   Failed runs
@@ -200,46 +200,62 @@ tf-test-top          four-state   14       1        rate
 tf-test-top          Verilator    14       1        rate
 tf-test-random       Verilator    14       1        rate
 tf-test-random       four-state   5        1        rate
-tf-test-ends         four-state   6        6        rate at every end build
-tf-test-ends         Verilator    6        6        rate at every end build
+tf-test-ends         four-state   7        5        rate at every end build but
+                                                    LINKS = 16
+tf-test-ends         Verilator    7        5        rate at every end build but
+                                                    LINKS = 16
 ==================== ============ ======== ======== ===============================
 
-The thirteen tests other than ``model`` and ``rate`` were also run in the
-four-state simulator with seeds 2 to 9, outside the make targets.
+At the earlier commit 9b3f817 the same targets gave the same results, except
+that ``rate`` failed at LINKS = 16 as well. At that commit the thirteen
+tests other than ``model`` and ``rate`` were also run in the four-state
+simulator with seeds 2 to 9, outside the make targets, and all passed.
 
 6.2 Measured figures
 --------------------
 
 The figures below were measured by ``make tf-test-top`` (default build,
-seed 1, commit 9b3f817). The four-state simulator and Verilator give the
+seed 1, commit b029f3d). The four-state simulator and Verilator give the
 same figures, except that the overload run takes one clock more in the
 four-state simulator.
 
 ======================================== ============ ================== ==========
 Figure                                   Target       Measured           Test
 ======================================== ============ ================== ==========
-Input held off, share of clocks          at most 5 %  74.7 %             rate
-Backlog, latest slice start behind its   none, taken  588 clocks         rate
+Input held off, share of clocks          at most 5 %  38.6 %             rate
+Backlog, latest slice start behind its   none, taken  108 clocks         rate
 schedule                                 as at most
                                          64 clocks
-Clocks for 1,500 slices                  21,600       22,042             rate
-Candidates per clock                                  0.479              rate
-Worst latency, slice trailer in to       128 clocks   132 clocks         rate
-packet trailer out                                    (mean 82.8)
+Clocks for 1,500 slices                  21,600       21,594             rate
+Candidates per clock                                  0.489              rate
+Worst latency, slice trailer in to       128 clocks   130 clocks         rate
+packet trailer out                                    (mean 72.8)
 Generated noise-free tracks found        at least     99.34 %            efficiency
                                          99 %         (1,206 of 1,214)
-Overload, 40 slices of 128 hits          no hang,     12,122 clocks,     overload
+Overload, 40 slices of 128 hits          no hang,     12,120 clocks,     overload
                                          exact drops  all counts exact
 Overload store drops (inner, middle,                  387, 460, 446      overload
 outer)
 Overload cap drops                                    62,882             overload
 ======================================== ============ ================== ==========
 
-At the end builds ``rate`` measures a hold-off of 74.7 % (H = 16 and 64),
-74.8 % (OUT_DEPTH = 32), 75.9 % with a worst latency of 210 clocks
-(LINKS = 4, where half of the noise falls on the inner layer) and 19.8 %
-with a worst latency of 129 clocks (LINKS = 16, where a quarter of the noise
-falls on unused links).
+The end builds measure the figures below with ``rate`` (``make
+tf-test-ends``, commit b029f3d, both simulators alike).
+
+=============== ============ ============ ============ ========
+Build           Held off     Backlog      Worst        Result
+                             (clocks)     latency
+=============== ============ ============ ============ ========
+H = 16          38.6 %       108          130          fail
+H = 64          38.6 %       108          130          fail
+LINKS = 4       74.7 %       1,279        208          fail
+LINKS = 16      4.9 %        53           123          pass
+OUT_DEPTH = 32  40.7 %       116          131          fail
+OUT_DEPTH = 128 38.6 %       108          130          fail
+=============== ============ ============ ============ ========
+
+At LINKS = 4 half of the noise falls on the inner layer, and at LINKS = 16 a
+quarter of it falls on unused links.
 
 7 Not Run
 =========
