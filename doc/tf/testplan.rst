@@ -269,10 +269,9 @@ The following are not covered by the tests above:
 * A coverage target for the track finder. The Verilator runs write their
   data to ``$(BUILD)/tf/coverage``, and no target merges or checks it. A
   merge by hand of the default-build runs of ``make tf-test`` at commit
-  9b3f817 gave, for the
-  files of ``rtl/tf`` without the checkers, 94.9 % of the lines with every
-  point covered (842 of 887) and 89.8 % of the line and branch points
-  (1,123 of 1,250), with no exclusions reviewed.
+  9b3f817 gave, for the files of ``rtl/tf`` without the checkers, 94.9 % of
+  the lines with every point covered (842 of 887) and 89.8 % of the line and
+  branch points (1,123 of 1,250), with no exclusions reviewed.
 
 8 Chained Test
 ==============
