@@ -167,7 +167,9 @@ is one step (section 4).
 An input FIFO of eight beats sits ahead of the receiver, so a slice sent on
 consecutive clocks is taken at once. The receiver unpacks two hit words
 per clock, so a full data beat takes four clocks and a header or trailer
-one. ``s_axis_tready`` is low only while that FIFO is full, while the block
+one. Slice starts are at least four clocks apart, so a run of short slices
+sent back to back can fill the FIFO. ``s_axis_tready`` is low only while
+that FIFO is full, while the block
 waits for a free bucket slot at a header (section 4.2), and while the block
 is disabled (section 9.4).
 
@@ -205,9 +207,9 @@ A slice takes a free slot when its header is unpacked, and the receiver
 waits with the header until one is free. A slot is released when no step
 can read it any more. The slot of step B - 1 is released once step B has
 issued its last candidate and the fit has read that candidate's hits.
-When the step after B - 1 is not adjacent, or the block has been disabled
-(section 9.4), the slot is released as soon as step B - 1 itself has
-finished. A discarded slice releases its slot at once. Every slot is free
+When the step after B - 1 is not adjacent, the slot is released once
+step B - 1 itself has finished and the next slice has started, and after a
+disable (section 9.4) once step B - 1 has finished and the input is held. A discarded slice releases its slot at once. Every slot is free
 while the block is idle.
 
 4.3 Triplets and the exactly-once rule
@@ -604,11 +606,14 @@ Word Fields
 A geometry write while STATUS bit 0 is clear answers PSLVERR and changes
 nothing. Reads are allowed at any time.
 
-The windows, cuts and CAND_MAX are sampled when a step starts, so every
-step uses one set of values. After a write, the steps switch from the old
-value to the new one at one step boundary, and that boundary is no later
-than the first step whose slice header is accepted at the input after the
-write completes. CTRL.CHARGE is a cut and is sampled in the same way.
+The windows, cuts and CAND_MAX are sampled once for each step, so a step
+never mixes two values of one register. After a write, the steps switch
+from the old value to the new one at one step boundary, and that boundary
+is no later than the first step whose slice header is accepted at the input
+after the write completes. CTRL.CHARGE is a cut and is sampled in the same
+way. The windows and CAND_MAX are sampled when the step's seeds start and
+the cuts when its header leaves for the fit, so two writes close together
+can take effect at different steps.
 
 10 Errors and Limits
 ====================
