@@ -3,14 +3,16 @@
 # run.sh : applies each mutant to a copy and runs its test
 # ============================================================================
 # Arguments: the build folder, then optionally mutant ids. A mutant is killed
-# when its test fails or its cycle watchdog fires. The line is found by its
-# text, so edits elsewhere in the file do not move it.
+# when its test fails or its cycle watchdog fires. A row whose test is equiv
+# passes only when equiv.sh proves the mutated module equal to the original.
+# The line is found by its text, so edits elsewhere in the file do not move
+# it.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(realpath -m "$1"); shift
 table=$root/dv/mutants/mutants.tsv
 mkdir -p "$build"
-killed=0; survived=0; broken=0; waived=0; known=0
+killed=0; survived=0; broken=0; waived=0; known=0; equivalent=0
 
 # Fields are split on a non-blank separator, because tab is a blank to read
 # and an empty replacement field would vanish.
@@ -39,6 +41,15 @@ PY
     then
         echo "GONE $id $file:$line"; broken=$((broken + 1)); continue
     fi
+    if [ "$test" = equiv ]; then
+        if bash "$root/dv/mutants/equiv.sh" "$root" "$work" "$file"; then
+            echo "EQUIVALENT $id $file:$line (proved)"; equivalent=$((equivalent + 1))
+        else
+            echo "SURVIVED $id $kind $file:$line equivalence not proved ($work/equiv.log)"
+            survived=$((survived + 1))
+        fi
+        continue
+    fi
     if make -s -C "$work" mutant-test MUTANT_TEST="$test" > "$work/run.log" 2>&1; then
         if [[ " ${KNOWN_SURVIVORS:-} " == *" $id "* ]]; then
             echo "known issue: $id survived, listed in the README"; known=$((known + 1))
@@ -52,5 +63,5 @@ PY
     fi
 done < "$table"
 
-echo "mutants: $killed killed, $survived survived, $known known survivors, $waived waived, $broken not built or gone"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $known known survivors, $waived waived, $broken not built or gone"
 [ $survived -eq 0 ] && [ $broken -eq 0 ]
