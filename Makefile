@@ -187,7 +187,7 @@ TF_VERILATED = $(TF_SIM)/verilator/Vtb_tf_top
 TF_END_DIR   = $(TF_SIM)/ends
 TF_END_BINS  = $(foreach build,$(TF_END_BUILDS),$(TF_END_DIR)/$(subst =,-,$(build))/Vtb_tf_top)
 
-.PHONY: tf-lint tf-elab tf-test tf-test-top tf-test-random tf-test-ends
+.PHONY: tf-lint tf-elab tf-test tf-test-top tf-test-random tf-test-ends tf-test-unit
 
 tf-lint:
 	@for build in $(TF_BUILDS); do \
@@ -226,7 +226,7 @@ $(TF_END_DIR)/%/Vtb_tf_top: $(TF_SIM)/all.f $(TF_SOURCES)
 	$(VERILATOR_SIM) -f $(TF_SIM)/all.f -G$(subst -,=,$*) --top-module tb_tf_top --Mdir $(@D) -o $(@F) \
 	    > $(@D).build.log 2>&1 || (tail -40 $(@D).build.log; exit 1)
 
-tf-test: tf-test-top tf-test-random tf-test-ends
+tf-test: tf-test-top tf-test-random tf-test-ends tf-test-unit
 
 tf-test-top: $(TF_SIM)/all.f $(TF_VERILATED)
 	@BUILD=$(TF_SIM) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(TF_KNOWN_FAIL)" COVERAGE_DIR=$(TF_SIM)/coverage \
@@ -257,6 +257,32 @@ tf-test-ends: $(TF_SIM)/all.f $(TF_END_BINS)
 	  else echo "FAIL $$test $$build $$sim (exit $$run, $$log)"; failed=$$((failed + 1)); status=1; fi; \
 	done; done; done; \
 	echo "$$passed passed, $$failed failed"; exit $$status
+
+# Unit testbench of the fit, in both simulators; a failure listed in
+# TF_KNOWN_FAIL as fit or fit:simulator is reported and not counted
+TF_UNIT_F   := dv/tf/unit/fit/fit.f
+TF_UNIT_DIR  = $(TF_SIM)/unit
+TF_UNIT_BIN  = $(TF_UNIT_DIR)/fit/Vtb_tf_fit
+
+$(TF_UNIT_BIN): $(TF_UNIT_F) $(shell grep -v '^+' $(TF_UNIT_F))
+	@mkdir -p $(@D)
+	$(VERILATOR_SIM) -f $(TF_UNIT_F) --top-module tb_tf_fit --Mdir $(@D) -o $(@F) \
+	    > $(@D).build.log 2>&1 || (tail -40 $(@D).build.log; exit 1)
+
+tf-test-unit: $(TF_UNIT_BIN)
+	@mkdir -p $(TF_SIM)/coverage; status=0; \
+	for sim in sim verilator; do \
+	  log=$(TF_UNIT_DIR)/fit.$$sim.log; \
+	  if [ $$sim = sim ]; then \
+	    $(call sim_run,$(TF_UNIT_F),tb_tf_fit,$(SEED),+SEED=$(SEED),$$log); \
+	  else \
+	    $(TF_UNIT_BIN) +SEED=$(SEED) +verilator+coverage+file+$(TF_SIM)/coverage/unit.fit.dat > $$log 2>&1; \
+	  fi; run=$$?; \
+	  if [ $$run -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS fit $$sim"; \
+	  elif [[ " $(TF_KNOWN_FAIL) " == *" fit "* || " $(TF_KNOWN_FAIL) " == *" fit:$$sim "* ]]; then \
+	    echo "known issue: fit $$sim"; \
+	  else echo "FAIL fit $$sim (exit $$run, $$log)"; status=1; fi; \
+	done; exit $$status
 
 # Synthesis of the default build, or of one unit with UNIT=module, at 450 MHz
 TF_SYN_ENV = SYN_TOP=$(or $(UNIT),$(TF_TOP)) SYN_FILES=$(TF_RTL_F) SYN_SDC=syn/ahs_tf_top.sdc SYN_CLOCKS=clk

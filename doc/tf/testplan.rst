@@ -401,3 +401,87 @@ random state, and the backpressure of ``chain_bp`` is too short to fill
 the sorter's ring. The latency and
 throughput targets of either block are not checked here, because the
 sorter's use-case tests and the finder's ``rate`` test measure them.
+
+9 Fit Unit Test
+===============
+
+9.1 Set-up
+----------
+
+The fit (``ahs_tf_fit``) has a testbench of its own
+(``dv/tf/unit/fit/tb_tf_fit.sv``, file list ``dv/tf/unit/fit/fit.f``),
+because its integers are the hardest part of the block to reach from the
+ports of the top. The testbench drives the fit's input items directly, at
+most one per clock, and binds the fit's checkers. Expected values come from
+the integer fit of the reference model (``tf_calc::fit``), which follows
+sections 7.1 to 7.3 of the specification, and from the cuts of section 7.4
+written into the testbench. The test geometry of section 12 and its track
+generator are taken from the finder's testbench package.
+
+9.2 Stimulus
+------------
+
+Every step is a header item with random step fields and random cuts, its
+candidates and a trailer item whose candidate count is that of the step.
+The candidates of a step are drawn from the generators below.
+
+============== ===============================================================
+Generator      Coordinates
+============== ===============================================================
+Full range     x, y and z uniform over the signed 16-bit range
+Pixels         A random pixel of a random sensor of each layer of the test
+               geometry
+Tracks         The three hits of a generated track in the acceptance
+Equal points   Two or three points equal in x and y, z equal or not
+Collinear      Three points on one line, in and out of order, along the axes
+               included
+Tiny           Steps of at most 3 in x and y between the points
+Huge           Coordinates at the ends of the 16-bit range
+Shifts         Chord vectors of a chosen length, so that the shift e of each
+               square takes every value from 0 to 16
+Small triangle Points within 40 of each other and an outer z at the end of
+               the range, which saturates kappa and tanl
+============== ===============================================================
+
+The cuts of a random step are zero, small, the reset values, values around
+2^31 or any 32-bit value, with every charge selection. Items are sent back
+to back or with gaps of 1 to 60 clocks, and idle clocks carry random
+values on every input but ``fi_valid``. Directed steps come first: empty
+steps, the degenerate points above, each cut set at the candidate's own
+value and one below it, and every combination of failing cuts, so that the
+first failing cut decides. A last step of 198,000 candidates holds 66,000
+rejections of each cause, which saturates the three trailer counts.
+
+9.3 Checks
+----------
+
+The checks below run on every item.
+
+============== ===============================================================
+Check          Passes when
+============== ===============================================================
+Fit            kappa, tanl and dz of every passing candidate equal the
+               model's bit for bit, and its hit words and B - 1 flags leave
+               unchanged
+Cuts           Every rejected candidate pulses ``fit_credit`` with exactly
+               the ``ev_reject`` bit of its first failing cut and does not
+               leave, and every track pulses ``ev_track``
+Order          Items leave in the order they entered, each a fixed number
+               of clocks after it entered (24, measured on the first item)
+Markers        A header leaves unchanged, and a trailer leaves with the
+               step's three rejection counts filled in, saturated at 0xFFFF
+Idle           ``fit_idle`` is low while an item is inside the pipeline and
+               high while none is, and high in reset
+============== ===============================================================
+
+The run also fails when a required stimulus bin stays empty: every shift e
+of each of the three squares, every shift p from 1 to 18, each rejection
+cause, a rejection with more than one failing cut, kappa and tanl saturated
+in both directions, a zero square and a zero kappa. The arithmetic of
+section 7 keeps the chord sum S between about 30 and 2^22 - 1, so p never
+leaves 1 to 18, and the left shift of tanl (p above 19) cannot be reached
+from the fit's ports. The make target ``tf-test-unit`` runs the test in
+both simulators with ``+SEED``, and ``+CANDS`` and ``+SAT_REJECTS`` change
+the number of random candidates and the rejections per cause of the last
+step. A run passes when it exits without an error and its last line
+reports zero failed checks.
