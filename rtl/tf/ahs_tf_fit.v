@@ -76,6 +76,7 @@ module ahs_tf_fit (
 
     localparam [31:0] FIT_MAX = 32'h7FFF_FFFF;
     localparam [31:0] FIT_MIN = 32'h8000_0001;
+    localparam [31:0] FIT_LOW = 32'h8000_0000;
     localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
     // verilog_format: on
 
@@ -94,6 +95,20 @@ module ahs_tf_fit (
                 saturate = FIT_MIN;
             end else begin
                 saturate = value[FIT_W-1:0];
+            end
+        end
+    endfunction
+
+    // kappa clamps to -(2^31 - 1) at the low end, tanl to -2^31.
+    function [FIT_W-1:0] saturate_full;
+        input signed [39:0] value;
+        begin
+            if (value > $signed({8'd0, FIT_MAX})) begin
+                saturate_full = FIT_MAX;
+            end else if (value < $signed({8'hFF, FIT_LOW})) begin
+                saturate_full = FIT_LOW;
+            end else begin
+                saturate_full = value[FIT_W-1:0];
             end
         end
     endfunction
@@ -551,7 +566,7 @@ module ahs_tf_fit (
     assign tanl_shifted = $signed(tanl_scaled) >>> (5'd22 - p_frac);
 
     always @(posedge clk) begin
-        tanl_s22 <= saturate(tanl_shifted);
+        tanl_s22 <= saturate_full(tanl_shifted);
     end
 
     // ------------------------------------------------------------------------
