@@ -4,32 +4,34 @@
 module ahs_tf_hit_store_chk #(
     parameter H = 32
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire [ 1:0] gh_valid,
-    input wire [ 1:0] gh_unused,
-    input wire        gs_start,
-    input wire        gs_commit,
-    input wire        gs_discard,
-    input wire        st_slot_ready,
-    input wire        st_commit,
-    input wire [20:0] st_commit_taken,
-    input wire [ 5:0] st_slot_state,
-    input wire        core_idle,
-    input wire        sq_valid,
-    input wire [ 1:0] sq_slot,
-    input wire [ 1:0] sq_prev_slot,
-    input wire        sq_adjacent,
-    input wire        sq_take,
-    input wire        sd_valid,
-    input wire [ 1:0] sd_slot,
-    input wire        scan_idle,
-    input wire        enum_idle,
-    input wire [ 8:0] slot_states,
-    input wire [ 2:0] slot_release,
-    input wire        loading,
-    input wire        drained,
-    input wire        alloc_free
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire [                1:0] gh_valid,
+    input wire [                1:0] gh_unused,
+    input wire                       gs_start,
+    input wire                       gs_commit,
+    input wire                       gs_discard,
+    input wire                       st_slot_ready,
+    input wire                       st_commit,
+    input wire [               20:0] st_commit_taken,
+    input wire [                5:0] st_slot_state,
+    input wire                       core_idle,
+    input wire                       sq_valid,
+    input wire [                1:0] sq_slot,
+    input wire [                1:0] sq_prev_slot,
+    input wire                       sq_adjacent,
+    input wire                       sq_take,
+    input wire                       sd_valid,
+    input wire [                1:0] sd_slot,
+    input wire                       scan_idle,
+    input wire                       enum_idle,
+    input wire [                8:0] slot_states,
+    input wire [                2:0] slot_release,
+    input wire                       loading,
+    input wire                       drained,
+    input wire                       alloc_free,
+    input wire [            3*H-1:0] next_entries,
+    input wire [3*($clog2(H)+1)-1:0] fills
 );
 
     // verilog_format: off
@@ -143,6 +145,22 @@ module ahs_tf_hit_store_chk #(
     wire [6:0] taken_mid = st_commit_taken[13:7];
     wire [6:0] taken_out = st_commit_taken[20:14];
 
+    // One-hot entry pointer of each layer against its fill count
+    localparam FILL_W = $clog2(H) + 1;
+
+    reg     [2:0] pointer_ok;
+    integer       layer;
+
+    always @(*) begin
+        for (layer = 0; layer < 3; layer = layer + 1) begin
+            if (fills[FILL_W*layer+:FILL_W] >= TAKEN_MAX[FILL_W-1:0]) begin
+                pointer_ok[layer] = (next_entries[H*layer+:H] == {H{1'b0}});
+            end else begin
+                pointer_ok[layer] = (next_entries[H*layer+:H] == ({{(H - 1) {1'b0}}, 1'b1} << fills[FILL_W*layer+:FILL_W]));
+            end
+        end
+    end
+
     // ------------------------------------------------------------------------
     // Slice events from the geometry lanes
     // ------------------------------------------------------------------------
@@ -163,6 +181,9 @@ module ahs_tf_hit_store_chk #(
 
     a_hits_while_loading :
     assert property (@(posedge clk) disable iff (!checking) gh_valid != 2'b00 |-> loading);
+
+    a_entry_pointer :
+    assert property (@(posedge clk) disable iff (!checking) pointer_ok == 3'b111);
 
     a_taken_bound :
     assert property (@(posedge clk) disable iff (!checking)
@@ -226,5 +247,7 @@ bind ahs_tf_hit_store ahs_tf_hit_store_chk #(
     .slot_release   (slot_release),
     .loading        (loading),
     .drained        (drained),
-    .alloc_free     (slot_free[alloc_slot])
+    .alloc_free     (slot_free[alloc_slot]),
+    .next_entries   ({next_entry_q[2], next_entry_q[1], next_entry_q[0]}),
+    .fills          ({fill_q[2], fill_q[1], fill_q[0]})
 );
