@@ -372,6 +372,7 @@ mutant-test: $(BUILD)/sim/all.f $(TF_SIM)/all.f
 	          entry=$$(tr ' ' '\n' <<< "$(UNITS)" | grep "^$$name:"); \
 	          IFS=: read -r name list top <<< "$$entry";; \
 	  tf:*)   list=$(TF_SIM)/all.f; top=tb_tf_top; test=$${MUTANT_TEST#tf:};; \
+	  tfunit:*) name=$${MUTANT_TEST#tfunit:}; list=dv/tf/unit/$$name/$$name.f; top=tb_tf_$$name;; \
 	  *)      list=$(BUILD)/sim/all.f; top=tb_top;; \
 	esac; \
 	$(call sim_elab,$$list,$$top,$(BUILD)/mutant.elab.log) || { echo MUTANT-BUILD-ERROR; exit 1; }; \
