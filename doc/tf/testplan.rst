@@ -485,3 +485,54 @@ both simulators with ``+SEED``, and ``+CANDS`` and ``+SAT_REJECTS`` change
 the number of random candidates and the rejections per cause of the last
 step. A run passes when it exits without an error and its last line
 reports zero failed checks.
+
+9.4 Results
+-----------
+
+The results below are those of ``make tf-test-unit`` with seed 1, with the
+fit of commit 047d54d. Both simulators pass and give the same figures.
+
+======================================== =====================================
+Figure                                   Result
+======================================== =====================================
+Checks passed                            2,636,232, none failed
+Candidates checked                       398,566 in 1,401 steps: 540
+                                         directed, 200,026 random and
+                                         198,000 in the saturation step
+Tracks                                   68,595
+Rejections (kappa, dz, charge)           118,324, 123,534 and 88,113
+Rejections with a later cut also failing 80,458
+kappa saturated (positive, negative)     34,698 and 34,685
+tanl saturated (positive, negative)      6 and 6
+Latency                                  24 clocks, every item
+Clocks simulated                         490,509
+Run time, four-state simulator           8 to 13 s
+Run time, Verilator                      551 s, after a build of about 1
+                                         minute on two cores
+======================================== =====================================
+
+With the fit of commit cf33af2 the test failed 2 checks at seed 1 in both
+simulators, and 5 at each of seeds 2 and 3 in the four-state simulator.
+Each was a tanl below -2^31 that the fit clamped to -(2^31 - 1), where
+section 7.3 of the specification saturates to the 32-bit signed range and
+only kappa is clamped symmetrically. Commit 047d54d corrected the clamp. Seeds 2 to 4 were also run in the four-state
+simulator with that fit, outside the make target, and passed.
+
+9.5 Not Run
+-----------
+
+The fit unit test does not cover the following:
+
+* The shifts p of 0 and 19 to 22 and the left shift of tanl, which the
+  arithmetic of section 7 never produces (section 9.3).
+* A reset of the fit in mid-traffic, and a start from a random state.
+* Input trailers with non-zero rejection fields and candidates ahead of the
+  first header after reset, which the enumerator never sends.
+* The double-precision bounds of section 7.5, because most coordinates of
+  this test belong to no geometry. The top-level tests check them.
+* A coverage figure. The Verilator run writes
+  ``$(BUILD)/tf/coverage/unit.fit.dat``, and no target merges it.
+
+The Verilator run takes about nine minutes, against 13 s in the four-state
+simulator. ``+CANDS`` and ``+SAT_REJECTS`` can shorten it where CI time
+matters.
