@@ -269,6 +269,9 @@ $(TF_UNIT_BIN): $(TF_UNIT_F) $(shell grep -v '^+' $(TF_UNIT_F))
 	$(VERILATOR_SIM) -f $(TF_UNIT_F) --top-module tb_tf_fit --Mdir $(@D) -o $(@F) \
 	    > $(@D).build.log 2>&1 || (tail -40 $(@D).build.log; exit 1)
 
+# The full candidate count runs in the four-state simulator. Verilator runs a
+# tenth of it, with the counter saturation left to the other run, because the
+# whole set takes about nine minutes there.
 tf-test-unit: $(TF_UNIT_BIN)
 	@mkdir -p $(TF_SIM)/coverage; status=0; \
 	for sim in sim verilator; do \
@@ -276,7 +279,8 @@ tf-test-unit: $(TF_UNIT_BIN)
 	  if [ $$sim = sim ]; then \
 	    $(call sim_run,$(TF_UNIT_F),tb_tf_fit,$(SEED),+SEED=$(SEED),$$log); \
 	  else \
-	    $(TF_UNIT_BIN) +SEED=$(SEED) +verilator+coverage+file+$(TF_SIM)/coverage/unit.fit.dat > $$log 2>&1; \
+	    $(TF_UNIT_BIN) +SEED=$(SEED) +CANDS=20000 +SAT_REJECTS=2000 \
+	      +verilator+coverage+file+$(TF_SIM)/coverage/unit.fit.dat > $$log 2>&1; \
 	  fi; run=$$?; \
 	  if [ $$run -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS fit $$sim"; \
 	  elif [[ " $(TF_KNOWN_FAIL) " == *" fit "* || " $(TF_KNOWN_FAIL) " == *" fit:$$sim "* ]]; then \
