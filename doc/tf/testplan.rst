@@ -188,9 +188,9 @@ TF-05   Missing trailer, alone and twice in a row; every track of the      forma
 --------
 
 The results below are those of ``make tf-test`` with seed 1 on the default
-build and the six end builds, at commit b029f3d. Every failed run is a run
-of ``rate``, which misses its throughput and latency targets (section 6.2)
-while every packet it checks equals the model. It stays in the suite as a
+build and the six end builds, at commit 45443cc. Every failed run is a run
+of ``rate``, which misses its throughput target (section 6.2) while every
+packet it checks equals the model. It stays in the suite as a
 known issue at every build where it fails.
 
 ==================== ============ ======== ======== ===============================
@@ -206,8 +206,9 @@ tf-test-ends         Verilator    7        5        rate at every end build but
                                                     LINKS = 16
 ==================== ============ ======== ======== ===============================
 
-At the earlier commit 9b3f817 the same targets gave the same results, except
-that ``rate`` failed at LINKS = 16 as well. At that commit the thirteen
+At the earlier commits 9b3f817 and b029f3d the same targets gave the same
+results, except that ``rate`` also missed the latency target and, at
+9b3f817, failed at LINKS = 16 as well. At that commit the thirteen
 tests other than ``model`` and ``rate`` were also run in the four-state
 simulator with seeds 2 to 9, outside the make targets, and all passed.
 
@@ -215,24 +216,24 @@ simulator with seeds 2 to 9, outside the make targets, and all passed.
 --------------------
 
 The figures below were measured by ``make tf-test-top`` (default build,
-seed 1, commit b029f3d). The four-state simulator and Verilator give the
+seed 1, commit 45443cc). The four-state simulator and Verilator give the
 same figures, except that the overload run takes one clock more in the
 four-state simulator.
 
 ======================================== ============ ================== ==========
 Figure                                   Target       Measured           Test
 ======================================== ============ ================== ==========
-Input held off, share of clocks          at most 5 %  38.6 %             rate
-Backlog, latest slice start behind its   none, taken  108 clocks         rate
+Input held off, share of clocks          at most 5 %  21.0 %             rate
+Backlog, latest slice start behind its   none, taken  85 clocks          rate
 schedule                                 as at most
                                          64 clocks
 Clocks for 1,500 slices                  21,600       21,594             rate
 Candidates per clock                                  0.489              rate
-Worst latency, slice trailer in to       128 clocks   130 clocks         rate
-packet trailer out                                    (mean 72.8)
+Worst latency, slice trailer in to       128 clocks   126 clocks         rate
+packet trailer out                                    (mean 64.6)
 Generated noise-free tracks found        at least     99.34 %            efficiency
                                          99 %         (1,206 of 1,214)
-Overload, 40 slices of 128 hits          no hang,     12,120 clocks,     overload
+Overload, 40 slices of 128 hits          no hang,     12,116 clocks,     overload
                                          exact drops  all counts exact
 Overload store drops (inner, middle,                  387, 460, 446      overload
 outer)
@@ -240,22 +241,23 @@ Overload cap drops                                    62,882             overloa
 ======================================== ============ ================== ==========
 
 The end builds measure the figures below with ``rate`` (``make
-tf-test-ends``, commit b029f3d, both simulators alike).
+tf-test-ends``, commit 45443cc, both simulators alike).
 
 =============== ============ ============ ============ ========
 Build           Held off     Backlog      Worst        Result
                              (clocks)     latency
 =============== ============ ============ ============ ========
-H = 16          38.6 %       108          130          fail
-H = 64          38.6 %       108          130          fail
-LINKS = 4       74.7 %       1,279        208          fail
-LINKS = 16      4.9 %        53           123          pass
-OUT_DEPTH = 32  40.7 %       116          131          fail
-OUT_DEPTH = 128 38.6 %       108          130          fail
+H = 16          21.0 %       85           126          fail
+H = 64          21.0 %       85           126          fail
+LINKS = 4       74.0 %       743          204          fail
+LINKS = 16      3.3 %        49           119          pass
+OUT_DEPTH = 32  21.0 %       85           126          fail
+OUT_DEPTH = 128 21.0 %       85           126          fail
 =============== ============ ============ ============ ========
 
-At LINKS = 4 half of the noise falls on the inner layer, and at LINKS = 16 a
-quarter of it falls on unused links.
+At LINKS = 4 half of the noise falls on the inner layer and the 1,500
+slices take 22,327 clocks. At LINKS = 16 a quarter of the noise falls on
+unused links.
 
 7 Not Run
 =========
