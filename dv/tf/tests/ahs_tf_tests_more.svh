@@ -438,6 +438,30 @@ task automatic test_enable();
     end
     set_enable(1'b1);
   end
+  wait_source();
+  wait_packets();
+
+  // ENABLE cleared and set again inside a slice: the slice after it is not
+  // adjacent, although the input was never held
+  for (int k = 0; k < 3; k++) begin
+    words.delete();
+    for (int n = 0; n < 20; n++) words.push_back(noise_word(LINKS));
+    s = next_slice(words);
+    tf_gen::slice_beats(s, q);
+    src_q.push_back(q.pop_front());
+    src_q.push_back(q.pop_front());
+    wait_source();
+    set_enable(1'b0);
+    set_enable(1'b1);
+    while (q.size() > 0) src_q.push_back(q.pop_front());
+    words.delete();
+    for (int n = 0; n < 12; n++) words.push_back(noise_word(LINKS));
+    s = next_slice(words);
+    tf_gen::slice_beats(s, q);
+    while (q.size() > 0) src_q.push_back(q.pop_front());
+    wait_source();
+    wait_packets();
+  end
   settle("enable");
   print_figures("enable");
 endtask
