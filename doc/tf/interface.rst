@@ -398,16 +398,22 @@ Charge    CTRL.CHARGE is 0 or 3, or it is 1 and kappa >= 0, or it is 2 and
 7.5 Accuracy
 ------------
 
-With kd, td and zd computed in double precision from the same integer
-coordinates (kd = 2^33 (ux vy - uy vx) / (|u| |v| |w|), td = 2^16 dzca /
-(|u| + |v|), zd = 256 (dzba - dzca |u| / (|u| + |v|)), and |u| the exact
-length in 1/128 mm), every track satisfies the bounds below whenever |u|,
-|v| and |w| are each at least 128 and kappa is not saturated.
+With Lu, Lv and Lw the exact lengths of u, v and w in 1/128 mm, and kd, td
+and zd computed in double precision from the same integer coordinates as
+
+.. code-block:: text
+
+    kd = 2^33 (ux vy - uy vx) / (Lu Lv Lw)
+    td = 2^16 dzca / (Lu + Lv)
+    zd = 256 (dzba - dzca Lu / (Lu + Lv))
+
+every track satisfies the bounds below whenever Lu, Lv and Lw are each at
+least 128 and kappa is not saturated.
 
 ========= =================================================
 Output    Bound
 ========= =================================================
-kappa     abs(kappa - kd) <= abs(kd) / 1024 + 2^21 / |w| + 2
+kappa     abs(kappa - kd) <= abs(kd) / 1024 + 2^21 / Lw + 2
 tanl      abs(tanl - td) <= abs(td) / 512 + 4
 dz        abs(dz - zd) <= abs(dzca) / 2 + 8
 ========= =================================================
