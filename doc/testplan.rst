@@ -792,6 +792,32 @@ The proofs leave these parts open:
 7 Run Times
 ===========
 
+The whole of ``.ci/run`` was timed in a fresh clone with an empty HOME,
+pinned with ``taskset`` to cores of the eight-core machine while other work
+ran on the remaining cores. The runs are listed below.
+
+============================== ======= ================= ====================
+Checks                         Cores   Wall time         Outcome
+============================== ======= ================= ====================
+Release 1.0 (38 top-level      2       28 min 1 s        passed
+tests, 10 proofs, 30 mutants)
+This version (45 top-level     6       51 min 23 s       passed
+tests, 13 proofs, the track
+finder's checks, the chained
+test, 60 mutants)
+This version                   2       over 51 min       not finished when
+                                                         the version landed;
+                                                         lint and the tests
+                                                         of both blocks had
+                                                         passed up to the
+                                                         chained test
+============================== ======= ================= ====================
+
+The checks of release 1.0 fit the half-hour aim on two cores, and those of
+this version do not. Most of the added time is the Verilator builds of the
+track finder's seven builds and of the chained test, and the fit's unit
+testbench. The target table below is the earlier timing by target.
+
 Continuous integration runs lint, test, elab, mutants, coverage and formal
 and aims at half an hour on a two-core machine. The times below were
 measured with ``taskset -c 0,1 make TARGET JOBS=2`` on a shared eight-core
