@@ -47,10 +47,16 @@
 #define AHS_TF_STATUS_HELD_SHIFT      1u
 #define AHS_TF_STATUS_HELD_MASK       0x00000002u
 #define AHS_TF_STATUS_SLOTS_SHIFT     2u
-#define AHS_TF_STATUS_SLOTS_MASK      0x000000FCu
+#define AHS_TF_STATUS_SLOTS_MASK      0x000003FCu
 #define AHS_TF_STATUS_SLOT_SHIFT(s)   (2u + 2u * (unsigned)(s))
 #define AHS_TF_STATUS_SLOT_MASK(s)    (0x3u << AHS_TF_STATUS_SLOT_SHIFT(s))
-#define AHS_TF_SLOTS                  3u
+#define AHS_TF_SLOTS                  4u
+
+/* STATUS slot codes; only FREE has a fixed meaning */
+#define AHS_TF_SLOT_FREE              0u
+#define AHS_TF_SLOT_LOADING           1u
+#define AHS_TF_SLOT_COMPLETE          2u
+#define AHS_TF_SLOT_IN_USE            3u
 
 /* WT, in ticks of 8 ns */
 #define AHS_TF_WT_SHIFT               0u

@@ -167,9 +167,8 @@ is one step (section 4).
 An input FIFO of eight beats sits ahead of the receiver, so a slice sent on
 consecutive clocks is taken at once. The receiver unpacks two hit words
 per clock, so a full data beat takes four clocks and a header or trailer
-one. Slice starts are at least four clocks apart, so a run of short slices
-sent back to back can fill the FIFO. ``s_axis_tready`` is low only while
-that FIFO is full, while the block
+one, and a run of short slices sent back to back can fill the FIFO.
+``s_axis_tready`` is low only while that FIFO is full, while the block
 waits for a free bucket slot at a header (section 4.2), and while the block
 is disabled (section 9.4).
 
@@ -197,20 +196,56 @@ of a run.
 4.2 Bucket slots
 ----------------
 
-Each layer keeps three bucket slots, used in turn, and a slot holds up to H
-hits of its layer. Hits are stored in arrival order, so the entry index of
-a hit in its slot is the number of earlier hits of the same layer in the
-slice. A hit that finds H hits of its layer already stored is dropped and
-counted as a store drop of its layer.
+Each layer keeps four bucket slots, and a slice takes the same slot in all
+three layers. A slot holds up to H hits of its layer. Hits are stored in
+arrival order, so the entry index of a hit in its slot is the number of
+earlier hits of the same layer in the slice. A hit that finds H hits of its
+layer already stored is dropped and counted as a store drop of its layer.
 
-A slice takes a free slot when its header is unpacked, and the receiver
-waits with the header until one is free. A slot is released when no step
-can read it any more. The slot of step B - 1 is released once step B has
-issued its last candidate and the fit has read that candidate's hits.
-When the step after B - 1 is not adjacent, the slot is released once
-step B - 1 itself has finished and the next slice has started, and after a
-disable (section 9.4) once step B - 1 has finished and the input is held. A discarded slice releases its slot at once. Every slot is free
-while the block is idle.
+Slots are used in turn. A slice takes a slot when its header is unpacked,
+and it takes the first free slot in ring order (0, 1, 2, 3, 0) after the
+slot of the slice started before it, or slot 0 for the first slice after
+reset. The receiver waits with the header until a slot is free. The states
+of a slot are listed below.
+
+========= ===================================== ================================
+State     Entered                               Left
+========= ===================================== ================================
+Free      At reset, discard or release          When a slice header takes it
+Loading   When a slice header takes it          When the slice is accepted or
+                                                discarded
+Complete  When the slice is accepted            When the seed scan takes its
+                                                step
+In use    When the seed scan takes its step     At release
+========= ===================================== ================================
+
+Complete slots wait in a step queue in the order in which their slices were
+accepted, and the seed scan takes the steps from it in that order. The
+queue holds up to three steps. A step waits only while the seed scan or the
+pair enumerator still works on an earlier step, whose slot is in use, so a
+fourth complete slot cannot occur.
+
+A slot in use is released when no step can read it any more. For the slot
+of step A, it is released once the first of these conditions holds:
+
+* The next slice to start after A's slice is adjacent to A (section 4.1),
+  and the trailer of that slice's step issues (section 6.3). The trailer
+  issues after the hits of the step's last candidate have been read, and a
+  step with no candidate has a trailer too.
+* The next slice to start after A's slice is not adjacent to A, and A's own
+  trailer has issued. This is also the case for an adjacent successor that is
+  discarded: A is then released once the discard is seen and A's trailer has
+  issued.
+* No later slice has started, the input is held by a clear ENABLE with the
+  input FIFO empty (section 9.4), and A's own trailer has issued.
+
+A slot is never released while its slice is the last accepted one, no later
+header has started and the input is not held, because the next slice may
+still be adjacent and read it as bucket B - 1. A discarded slice releases
+its loading slot in the clock after the discard, and the next slice then
+takes the first free slot in ring order after it. A reset releases every
+slot and empties the step queue. Every slot is free while the block is idle
+(section 9.4).
 
 4.3 Triplets and the exactly-once rule
 --------------------------------------
@@ -522,7 +557,7 @@ Offset Name         Access Fields
 0x000  ID           RO     0x41485446
 0x004  BUILD        RO     4:0 LINKS, 14:8 H, 31:16 OUT_DEPTH
 0x008  CTRL         RW     0 ENABLE (reset 0), 2:1 CHARGE (reset 0)
-0x00C  STATUS       RO     0 idle, 1 input held, 7:2 slot states
+0x00C  STATUS       RO     0 idle, 1 input held, 9:2 slot states
 0x010  WT           RW     1:0 time window in ticks, reset 2, a written 3 is
                            stored as 2
 0x014  WP_IN        RW     15:0 inner azimuth window, reset 1400
@@ -537,10 +572,10 @@ Offset Name         Access Fields
 0x400  GEOM[l][w]   RW     at 0x400 + 32l + 4w, w = 0 to 7, section 9.5
 ====== ============ ====== ==================================================
 
-STATUS bit 1 is set while the input is held by a clear ENABLE. Bits 7:2 give
-two bits for each of the three slots (0 free, 1 loading, 2 complete, 3 in
-use by a step). Their order and the meaning of values other than 0 are free,
-but every slot reads 0 while the block is idle.
+STATUS bit 1 is set while the input is held by a clear ENABLE. Bits 9:2 give
+two bits for each of the four slots of section 4.2 (0 free, 1 loading, 2
+complete, 3 in use by a step). Their order and the meaning of values other
+than 0 are free, but every slot reads 0 while the block is idle.
 
 9.3 Counters
 ------------
@@ -695,22 +730,29 @@ or +-1 tick.
 ==========
 
 The block is designed to the figures below, each measured by the make
-target that the README names.
+target that the README names. Every target is measured on the default build
+with every register at its reset value, apart from CTRL.ENABLE and the
+geometry table of section 12.
 
 ============ =================================================================
 Target       Figure
 ============ =================================================================
-Clock        450 MHz at the ASAP7 slow corner
-Throughput   The sorter's use-case-1 load (300 Mhit/s, a slice every 14.4
-             clocks) spread over three layers with one track per bucket on
-             average, sent on consecutive clocks, is taken with the input
-             held off at most 5 % of clocks and no backlog
+Clock        450 MHz at the ASAP7 slow corner, setup and hold met
+Throughput   The sorter's use-case-1 load (300 Mhit/s over 12 links, a slice
+             every 14.4 clocks) spread over three layers with one track per
+             bucket on average, each slice sent on consecutive clocks, is
+             taken with the input held off at most 5 % of clocks and no
+             backlog
+Efficiency   At least 99 % of generated tracks in the acceptance are found,
+             both without noise and with the noise of the use-case-1 load,
+             each on at least 3,000 tracks in the acceptance
 Fit rate     One candidate per clock
 Latency      The trailer of step B's packet leaves within 128 clocks of
-             slice B's trailer entering, at that load with no output
-             backpressure
+             slice B's trailer entering, at the use-case-1 load with no
+             output backpressure
 Overload     Slices of 128 hits back to back: drops counted exactly, no
-             hang
-Efficiency   At least 99 % of generated noise-free tracks in the acceptance
-             found at the reset values of the windows and cuts
+             hang, the input stalls as needed
 ============ =================================================================
+
+The end builds of section 1 run the same load and are checked against the
+model, but the throughput and latency figures bind the default build only.

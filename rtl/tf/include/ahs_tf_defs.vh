@@ -81,6 +81,17 @@ localparam [2:0] AHS_TF_GEO_VZ    = 3'd6;
 localparam [2:0] AHS_TF_GEO_PHI   = 3'd7;
 
 // ---------------------------------------------------------------------------
+// Bucket slots and step queue
+// ---------------------------------------------------------------------------
+localparam       AHS_TF_SLOTS         = 4;
+localparam       AHS_TF_SLOT_W        = 2;
+localparam       AHS_TF_QUEUE_DEPTH   = AHS_TF_SLOTS - 1;
+localparam [1:0] AHS_TF_SLOT_FREE     = 2'd0;
+localparam [1:0] AHS_TF_SLOT_LOADING  = 2'd1;
+localparam [1:0] AHS_TF_SLOT_COMPLETE = 2'd2;
+localparam [1:0] AHS_TF_SLOT_IN_USE   = 2'd3;
+
+// ---------------------------------------------------------------------------
 // Windows, cuts and fit outputs
 // ---------------------------------------------------------------------------
 localparam       AHS_TF_WT_W       = 2;
@@ -163,6 +174,12 @@ localparam [11:0] AHS_TF_REG_CAND_MAX  = 12'h02C;
 localparam [11:0] AHS_TF_REG_COUNTERS  = 12'h040;
 localparam        AHS_TF_COUNTERS      = 20;
 localparam [11:0] AHS_TF_REG_GEOMETRY  = 12'h400;
+
+// STATUS fields
+localparam AHS_TF_STATUS_IDLE_BIT  = 0;
+localparam AHS_TF_STATUS_HELD_BIT  = 1;
+localparam AHS_TF_STATUS_SLOTS_LSB = 2;
+localparam AHS_TF_STATUS_SLOTS_W   = 2 * AHS_TF_SLOTS;
 
 // counter index, at 0x040 + 4 x index
 localparam AHS_TF_CNT_SLICES     = 0;
