@@ -85,14 +85,41 @@ same two clocks, so they keep their place among the hits.
 4 Hit Store
 ===========
 
-Each layer of the hit store (ahs_tf_hit_store) has three bucket slots, and a
-slice takes the same slot in all three layers. Slots are allocated in turn.
+4.1 Slots and entries
+---------------------
+
+Each layer of the hit store (ahs_tf_hit_store) has four bucket slots, and a
+slice takes the same slot in all three layers. Two slots hold buckets B - 1
+and B of the running step, and the other two hold the next slices while they
+load or wait complete. With three slots, slice B + 2 could start only after
+step B ended, so one loop of release, start, load, commit, scan and
+enumeration carried two slices, and at the use-case-1 load that loop was
+about as long as two bucket periods (the three-slot build held its input off
+21 % of clocks in the rate test). With four slots the same loop carries three
+slices and has three bucket periods, about 43 clocks, to complete.
+
 A fill count per layer numbers the hits of a slot in arrival order, and lane
 1 takes the index after lane 0 when both hits belong to one layer. A hit that
 finds H entries of its layer is dropped and counted. The slice counts leave
 on ``st_commit`` one clock after ``gs_commit`` and stay in the slot's step
-record with the header fields. The slot states are listed below with their
-STATUS codes.
+record with the header fields.
+
+The window fields (phi, z, the tick T and a valid bit, 35 bits) of all 4H
+entries of a layer are kept in flops, so that a seed is compared with all of
+them in one clock. An entry is written in the clock of its hit through a
+one-hot copy of the fill count, and a slot's valid bits are cleared at its
+allocation. The full entries (hit word bits 31:5, x, y and z, 75 bits) sit in
+two banks per layer behind the RAM wrapper, for even and odd indices, so that
+two hits of one layer in one clock go to different banks. A bank holds 2H
+entries addressed by the slot and half the index. Bank writes land one clock
+after the hit, before any read of the slot.
+
+4.2 Slot states
+---------------
+
+Slots are allocated in ring order, starting at the slot after the last one
+allocated and taking the first that is free. The states are listed below
+with their STATUS codes.
 
 ========= ====== ============================== =============================
 State     STATUS Entered at                     Left at
@@ -104,35 +131,44 @@ ACTIVE    3      Take by the scan               Issue of the step's trailer
 DONE      3      Issue of the step's trailer    Release
 ========= ====== ============================== =============================
 
+STATUS bits 9:2 hold the code of slot s in bits 2s + 3 to 2s + 2. The codes
+are formed from the state registers in the same clock as ``core_idle``, so a
+read that shows idle shows every slot free.
+
+4.3 Release
+-----------
+
 A slot is pending from its commit until the next slice's start reaches the
 store, because only that header tells whether the next step is adjacent and
-reads the slot. The pending flags are also cleared once the receiver has been
-idle for three clocks, since a slice after a disable is not adjacent. A slot
-is held from the start of an adjacent successor until the successor's step
-ends or its slice is discarded. A slot that is not pending is released in
-the clock after one of these:
+reads the slot as B - 1. The pending flag is also cleared once the receiver
+has been idle for three clocks, since a slice after a disable is not
+adjacent. A slot is held from the start of an adjacent successor until the
+successor's step ends or its slice is discarded. A slot that is not pending
+is released in the clock after one of these:
 
 * it is DONE and not held,
 * its own step ends and it is not held,
 * the adjacent step that follows it ends.
 
 A discarded slice frees its slot at once and clears the hold on its
-predecessor. A step ends (``sd_valid``) when its trailer issues, the clock
-in which the entries of its last candidate are read. ``st_slot_ready``
-counts a slot released in the current clock as free, because a start issued
-now reaches the store three clocks later.
+predecessor. A step ends (``sd_valid``) when its trailer marker issues, the
+clock after the entries of its last candidate are read, so a step with no
+candidate also frees its predecessor. Steps end in the order they are taken,
+so releases outside a discard follow the ring. The slot that a discard
+frees is taken again when the ring reaches it or no slot ahead of it is
+free.
 
-The window fields (phi, z, the tick T and a valid bit, 35 bits) of all 3H
-entries of a layer are kept in flops, so that a seed is compared with all of
-them in one clock. An entry is written in the clock of its hit through a
-one-hot copy of the fill count, and a slot's valid bits are cleared at its
-allocation. The full entries (hit word bits 31:5, x, y and z, 75 bits) sit in
-two banks per layer, for even and odd indices, so that two hits of one layer
-in one clock go to different banks. A bank holds 3H/2 entries addressed by the
-slot and half the index. Bank writes land one clock after the hit, before any
-read of the slot. Committed slots wait for the scan in a three-entry step
-queue, and a slice that commits into an empty queue is offered in the same
-clock.
+4.4 Step queue
+--------------
+
+Committed slots wait for the scan in a step queue of three entries
+(``AHS_TF_QUEUE_DEPTH``), in commit order, and a slice that commits into an
+empty queue is offered to the scan in the same clock. A step waits only while
+the scan or the enumerator works on an earlier step, whose slot is ACTIVE, so
+at most three slots are COMPLETE at once and the queue cannot overflow. The
+case of three waiting slots arises after a non-adjacent step that holds one
+slot stalls under output backpressure while the next three slices load and
+commit.
 
 5 Seed Scan
 ===========
@@ -145,10 +181,14 @@ of a seed (azimuth interval with wrap and take-all flags, z interval and a
 mask of the eight ticks of B - 1 and B within WT) are formed one clock ahead
 of its compare, and those of entry 0 of each slot in every clock.
 
-Stage 1 compares the seed with all entries of both buckets on both sides (4H
-compares) and registers two match vectors of 2H bits, numbered as in
-section 6.2 of the specification, with B - 1 masked when the step is not
-adjacent. Stage 2 applies the exactly-once rule. For a seed of B - 1, an
+Stage 1 selects the entries of the step's two slots out of the four of each
+layer and compares the seed with all of them on both sides (4H compares), so
+the compare count does not grow with the slot count. It registers two match
+vectors of 2H bits, numbered as in section 6.2 of the specification, with
+B - 1 masked when the step is not adjacent. The slot select is a four-way
+multiplexer per entry field, driven by one-hot copies of the step's two slot
+numbers that are registered at the take, so the select adds no decode and
+little fan-out delay in front of the compare. Stage 2 applies the exactly-once rule. For a seed of B - 1, an
 inner hit of B - 1 is kept only when an outer hit of B matches, and the outer
 vector of the first inner hit is limited to B when that hit lies in B - 1.
 Stage 2 also counts the four halves of the vectors and forms the candidate
@@ -291,34 +331,57 @@ Nets                  From           To          Content
 ``ev_*``, ``*_idle``
 ===================== ============== =========== ===========================
 
-11 Pipeline Latencies
-=====================
+11 Latency Budget
+=================
 
-The trailer of a slice whose step has no seed, sent into an empty block with
-``m_axis_tready`` high, takes the clocks below from its acceptance at the
-input to the first clock of the packet trailer on ``m_axis``.
+The latency target of section 13 of the specification runs from slice B's
+trailer entering at the input to the trailer of step B's packet leaving.
+The stages on that path are listed below. The fixed clocks are those of a
+step with no seed in an empty block with ``m_axis_tready`` high, 36 in all.
+The worst figures at load are those of the rate test's stimulus (seed 1, the
+use-case-1 load with noise at the reset register values), replayed per step
+through the timing of the four-slot loop.
 
-=============================================================== ======
-Segment                                                         Clocks
-=============================================================== ======
-Acceptance to commit in the receiver, nothing ahead in the FIFO 1
-Receiver output register and the two geometry stages            3
-Store commit to the trailer record at the enumerator            3
-Trailer marker issue, in the clock after the header marker      1
-Enumerator read stage and ``fi_*`` register                     2
-Fit                                                             24
-Output FIFO write and output register                           2
-Total                                                           36
-=============================================================== ======
+================= ====== ========== =============================================
+Stage             Fixed  Worst at   Clocks added
+                         load
+================= ====== ========== =============================================
+Unpack            1      12         Two hit words per clock of the slice's own
+                                    data beats still in the input FIFO
+Geometry          3      3          Receiver output register and two lane
+                                    stages
+Commit            0      0          A slice committing into an empty queue is
+                                    offered to the scan in the same clock
+Queue wait        0      10         Scan records of earlier steps not yet
+                                    issued
+Scan              2      17         One record per seed of B - 1 and B,
+                                    between the header and trailer records
+Enumeration       2      70         Two scan stages to the enumerator, the
+                                    items of earlier steps still ahead of it,
+                                    and the step's own candidates beyond its
+                                    seeds
+Entry read        2      2          Bank read and ``fi_*`` register
+Fit               24     24         Fixed pipeline
+Output            2      2          Output FIFO write and output register
+================= ====== ========== =============================================
 
-Each seed of the step adds one clock at the scan. Candidates issue one per
-clock, so a step with more candidates than seeds is paced by the enumerator,
-and each candidate can then add a clock. Data beats ahead of the trailer in
-the input FIFO add their unpacking, and a step waits while the scan
-finishes the one before. The credit of an item sent on ``m_axis`` can be
-used again 30 clocks after the item issued, and that of a rejected candidate
-27 clocks after, so any OUT_DEPTH of 32 or more lets the enumerator issue one
-item per clock while the output is ready.
+The worst figures of the stages do not fall on one step. The worst step of
+the replay follows two steps of 47 and 33 enumerator items. Its latency is 3
+clocks of unpacking, 3 of geometry, 3 of queue wait, 77 from the take to its
+trailer marker (8 scan records, then the items still ahead in the
+enumerator) and 28 to the output, 114 clocks against the target of 128. The mean is 47 clocks. The queue wait stays small
+because the scan takes a step right after the trailer record of the one
+before and needs 8.4 records per step on average, against 14.4 clocks per
+slice. The enumerator, at one item per clock and 9.0 items per step, is where
+bursts of candidates wait. The latency target therefore limits the
+candidates that a burst of steps may carry, so the reset value of CAND_MAX
+is chosen against the rate test as well as the efficiency tests.
+
+A step with more candidates than seeds is paced by the enumerator, and each
+further candidate adds a clock. The credit of an item sent on ``m_axis`` can
+be used again 30 clocks after the item issued, and that of a rejected
+candidate 27 clocks after, so any OUT_DEPTH of 32 or more lets the enumerator
+issue one item per clock while the output is ready.
 
 12 Parameters and Sizes
 =======================
@@ -331,8 +394,8 @@ and the input FIFO do not depend on them.
 Item                    Size                         Default build
 ======================= ============================ ======================
 Geometry table          LINKS entries of 130 bits    12 entries
-Window fields           9H entries of 35 bits        288 entries
-Entry banks             6 banks of 3H/2 x 75 bits    6 x 48 entries
+Window fields           12H entries of 35 bits       384 entries
+Entry banks             6 banks of 2H x 75 bits      6 x 64 entries
 Seed record             6H + 5 log2 H + 31 bits      248 bits, 16 in FIFO
 Output FIFO             OUT_DEPTH x 184 bits         64 entries
 Input FIFO              8 x 292 bits                 8 entries
@@ -366,8 +429,10 @@ ahs_tf_slice_rx_chk   Ready low in reset and while held, FIFO bounds, one
 ahs_tf_geom_chk       Two-clock delay of hits and events, event order toward
                       the store, table writes only with no slice in flight
 ahs_tf_hit_store_chk  Start with a free slot, hits only while loading, take
-                      of a complete slot, no release while a step reads the
-                      slot, no slot left in use once the units are quiet
+                      of a complete slot in commit order, step queue within
+                      three entries, no release while a step or the entry
+                      reads can use the slot, every slot free once the units
+                      are quiet and at idle
 ahs_tf_seed_scan_chk  Record order and seed sequence, every seed scanned,
                       record FIFO and reservation bounds, exactly-once masks
 ahs_tf_pair_enum_chk  Credit bound, issue with a credit, step order, step end
