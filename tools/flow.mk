@@ -33,25 +33,35 @@ elab_run = $(SYNTHESIS) lint --top $(1) --rules chip --no-latches \
 synth_run = NUM_CORES=$(FLOW_CORES) $(SYNTHESIS) tools/synth.tcl $(1) $(3) > $(2) 2>&1
 
 # ----------------------------------------------------------------------------
-# Layout under the OpenROAD flow scripts: $(call pnr_run,WORK,NETLIST,LOG)
+# Layout under the OpenROAD flow scripts:
+# $(call pnr_run,WORK,NETLIST,LOG,CONFIG,VARIABLES)
 # ----------------------------------------------------------------------------
+# CONFIG defaults to the sorter's; VARIABLES go to the flow's make as given.
 LAYOUT      ?= laypnr
 EQUIVALENCE ?= eqcheck
 
 pnr_run = mkdir -p $(1) && cd $(1) && env -u MAKEFLAGS -u MAKEOVERRIDES -u MAKELEVEL \
-          make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-          AHS_ROOT=$(CURDIR) AHS_NETLIST=$(abspath $(2)) NUM_CORES=$(FLOW_CORES) \
+          make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(or $(4),syn/pnr/config.mk) \
+          AHS_ROOT=$(CURDIR) AHS_NETLIST=$(abspath $(2)) NUM_CORES=$(FLOW_CORES) $(5) \
           OPENROAD_EXE=$$(command -v $(LAYOUT)) > $(abspath $(3)) 2>&1
 
 # ----------------------------------------------------------------------------
-# Equivalence of a netlist with the RTL: $(call equiv_run,DIR,REFERENCE,NETLIST,HINTS,LOG)
+# Equivalence of a netlist with the RTL:
+# $(call equiv_run,DIR,REFERENCE,NETLIST,HINTS,LOG,TOP,CLOCKS)
 # ----------------------------------------------------------------------------
 # The checker refuses inputs in its own folder and paths through links, so
-# the inputs are copied one folder below DIR.
+# the inputs are copied one folder below DIR. TOP and CLOCKS default to the
+# sorter's. The control rule is on for a single clock and off for several,
+# and glitches and crossings then go unchecked.
+equiv_clocks = $(or $(strip $(1)),link_clk sort_clk)
+
 equiv_run = rm -rf $(1) && mkdir -p $(1)/in && \
               cp $(2) $(2).boxes $(3) $(1)/in/ && cp -r $(4) $(1)/in/hints && \
               sed -e 's|@REFERENCE@|in/$(notdir $(2))|g' -e 's|@NETLIST@|in/$(notdir $(3))|g' \
                   -e 's|@LIB_DIR@|$(FLOW_HOME)/platforms/asap7/lib/NLDM|g' \
+                  -e 's|@TOP@|$(or $(6),ahs_top)|g' \
+                  -e 's|@CLOCKS@|$(shell echo $(call equiv_clocks,$(7)) | sed 's/ /, /g')|g' \
+                  -e 's|@CONTROL_RULE@|$(if $(word 2,$(call equiv_clocks,$(7))),off,on)|g' \
                   tools/eqcheck.yaml > $(1)/job.yaml && \
               cd $(1) && $(EQUIVALENCE) --config job.yaml > $(abspath $(5)) 2>&1
 
