@@ -11,10 +11,11 @@ SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack\s+\((MET|VIOLATED)\)", re.M)
 
 
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: check_layout.py REPORTS_DIR RESULTS_DIR")
+    if len(sys.argv) < 3:
+        sys.exit("usage: check_layout.py REPORTS_DIR RESULTS_DIR [CLOCK ...]")
     reports = Path(sys.argv[1])
     results = Path(sys.argv[2])
+    clocks = sys.argv[3:] or ["sort_clk", "link_clk"]
     faults = []
     rows = []
 
@@ -35,7 +36,7 @@ def main():
             text = read(reports / f"6_final_{check}_{corner}.rpt")
             if text is None:
                 continue
-            for clock in ("sort_clk", "link_clk"):
+            for clock in clocks:
                 if f"Path Group: {clock}" not in text:
                     faults.append(f"no {clock} path in the {check} report of corner {corner}")
             found = SLACK.findall(text)
