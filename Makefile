@@ -289,7 +289,7 @@ tf-test-unit: $(TF_UNIT_BIN)
 	done; exit $$status
 
 # Synthesis of the default build, or of one unit with UNIT=module, at 450 MHz
-TF_SYN_ENV = SYN_TOP=$(or $(UNIT),$(TF_TOP)) SYN_FILES=$(TF_RTL_F) SYN_SDC=syn/ahs_tf_top.sdc SYN_CLOCKS=clk
+TF_SYN_ENV = SYN_TOP=$(or $(1),$(UNIT),$(TF_TOP)) SYN_FILES=$(TF_RTL_F) SYN_SDC=syn/ahs_tf_top.sdc SYN_CLOCKS=clk
 TF_SYN_DIR = $(BUILD)/tf_synth/$(or $(UNIT),$(TF_TOP))
 
 .PHONY: tf-synth tf-synth-unit
@@ -303,6 +303,60 @@ tf-synth:
 	  echo "worst setup slack by unit, clk (ps):"; \
 	  set -o pipefail; $(call unit_slack,$(TF_SYN_DIR)/endpoints_clk.rpt) || exit 1
 	@grep -m1 -E '^ +[0-9]+ +[0-9.]+ cells' $(TF_SYN_DIR)/cells.rpt | awk '{print "cells:", $$1, "area:", $$2}'
+
+# ----------------------------------------------------------------------------
+# Track finder layout, equivalence and gate-level tests, outside CI
+# ----------------------------------------------------------------------------
+# The whole block stays far above the layout limit at the small end of the
+# range, so each unit is laid out alone at that build, with its own
+# parameters of the build. UNIT=module takes one unit.
+TF_PNR_UNITS  := ahs_tf_slice_rx: ahs_tf_geom:LINKS=4 ahs_tf_hit_store:H=16 ahs_tf_seed_scan:H=16 \
+                 ahs_tf_pair_enum:H=16,OUT_DEPTH=32 ahs_tf_fit: ahs_tf_track_out:OUT_DEPTH=32 \
+                 ahs_tf_regs:LINKS=4,H=16,OUT_DEPTH=32
+TF_PNR_DIR     = $(BUILD)/tf_pnr
+TF_PNR_NAMES   = $(or $(UNIT),$(foreach entry,$(TF_PNR_UNITS),$(firstword $(subst :, ,$(entry)))))
+tf_pnr_params  = $(subst $(comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(TF_PNR_UNITS))))
+tf_pnr_final   = $(TF_PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
+
+# Gate-level runs as top:test, on the netlist of make tf-synth
+TF_GATE_RUNS  := tb_tf_top:random tb_tf_reset_x:reset_x
+TF_GATE_DIR    = $(BUILD)/tf_gates
+TF_GATE_NET    = $(BUILD)/tf_synth/$(TF_TOP)/$(TF_TOP).v
+
+.PHONY: tf-pnr tf-equiv tf-gates
+
+tf-pnr: $(addprefix tf-pnr-,$(TF_PNR_NAMES))
+	@$(MAKE) --no-print-directory tf-equiv
+
+tf-pnr-%:
+	@mkdir -p $(TF_PNR_DIR)/$*/synth
+	$(call TF_SYN_ENV,$*) $(call synth_run,$(TF_PNR_DIR)/$*/synth,$(TF_PNR_DIR)/$*/synth/synth.log,$(call tf_pnr_params,$*)) \
+	  || (tail -40 $(TF_PNR_DIR)/$*/synth/synth.log; exit 1)
+	@grep -Eo '[0-9]+ cells, [0-9]+ of them registers' $(TF_PNR_DIR)/$*/synth/synth.log | tail -1
+	rm -rf $(TF_PNR_DIR)/$*/flow
+	$(call pnr_run,$(TF_PNR_DIR)/$*/flow,$(TF_PNR_DIR)/$*/synth/$*.v,$(TF_PNR_DIR)/$*/flow.log,syn/tf/pnr/config.mk,AHS_TOP=$*) \
+	  || (tail -40 $(TF_PNR_DIR)/$*/flow.log; exit 1)
+	python3 syn/pnr/check_layout.py $(TF_PNR_DIR)/$*/flow/reports/asap7/$*/base $(call tf_pnr_final,$*) clk
+
+tf-equiv: $(addprefix tf-equiv-,$(TF_PNR_NAMES))
+
+tf-equiv-%:
+	@[ -f $(call tf_pnr_final,$*)/6_final.v ] || { echo "equiv: no routed netlist of $*, run make tf-pnr"; exit 1; }
+	$(call equiv_run,$(TF_PNR_DIR)/$*/equiv,$(TF_PNR_DIR)/$*/synth/reference.v,$(call tf_pnr_final,$*)/6_final.v,$(TF_PNR_DIR)/$*/synth/stages,$(TF_PNR_DIR)/$*/equiv.log,$*,clk) \
+	  && echo "equiv: routed netlist of $* equal to the RTL" \
+	  || { tail -20 $(TF_PNR_DIR)/$*/equiv.log; echo "equiv: $* failed or undecided"; exit 1; }
+
+tf-gates:
+	@[ -f $(TF_GATE_NET) ] || $(MAKE) --no-print-directory tf-synth UNIT=
+	@mkdir -p $(TF_GATE_DIR)
+	( echo +define+AHS_GATES; cat $(TF_TB_F); echo dv/tf/gates/tb_tf_reset_x.sv; echo $(TF_GATE_NET); \
+	  printf '%s\n' $(CELL_MODELS) ) > $(TF_GATE_DIR)/gates.f
+	@status=0; for entry in $(TF_GATE_RUNS); do \
+	  IFS=: read -r top test <<< "$$entry"; log=$(TF_GATE_DIR)/$$test.log; \
+	  $(call gate_run,$(TF_GATE_DIR)/gates.f,$$top,$(SEED),+TEST=$$test +SEED=$(SEED),$$log); \
+	  if [ $$? -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS gates $$test"; \
+	  else echo "FAIL gates $$test ($$log)"; status=1; fi; \
+	done; exit $$status
 
 # ----------------------------------------------------------------------------
 # Chained test: the sorter's slices into the track finder

@@ -58,11 +58,16 @@ module tb_tf_top;
   logic         apb_pready;
   logic         apb_pslverr;
 
+`ifdef AHS_GATES
+  // A netlist is synthesized for one parameter set and takes none
+  ahs_tf_top u_dut (
+`else
   ahs_tf_top #(
       .LINKS    (LINKS),
       .H        (H),
       .OUT_DEPTH(OUT_DEPTH)
   ) u_dut (
+`endif
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axis_tvalid(s_axis_tvalid),
