@@ -675,7 +675,7 @@ module tb_chain;
       tf_read(TF_STATUS, value);
       waited++;
     end while (!value[0] && waited < 2000);
-    check(value[0] && value[7:2] == 6'd0, $sformatf("finder idle with every slot free (STATUS 0x%08x)", value));
+    check(value[0] && value[9:2] == 8'd0, $sformatf("finder idle with every slot free (STATUS 0x%08x)", value));
     for (int k = 0; k < COUNTERS; k++) begin
       tf_read(TF_COUNT + 12'(4 * k), value);
       check(longint'(value) == model.counter_value(k),

@@ -189,7 +189,13 @@ module tb_tf_top;
   longint latency_max;
   longint latency_sum;
   longint cands_total;
+  longint seeds_total;
+  longint span_sum;
+  longint header_gap_sum;
+  longint header_gaps;
+  longint last_header_out;
   bit     found[string];
+  bit [255:0] trailer_of[int];
   int     triple_seen[string];
   int     mismatch_reports;
 
@@ -275,6 +281,7 @@ module tb_tf_top;
     model.add_step_counts(exp);
     note_step(s, exp, got.trl_cycle);
     cands_total += exp.cands;
+    seeds_total += exp.seeds;
 
     // accuracy, independently of the model
     foreach (got.tracks[i]) begin
@@ -293,9 +300,16 @@ module tb_tf_top;
     end
 
     // figures
+    trailer_of[int'(s.bucket)] = got.trailer;
     packets_checked++;
     tracks_checked += got.tracks.size();
     latency_sum += got.trl_cycle - s.trl_cycle;
+    span_sum += got.trl_cycle - got.hdr_cycle;
+    if (packets_checked > 1) begin
+      header_gap_sum += got.hdr_cycle - last_header_out;
+      header_gaps++;
+    end
+    last_header_out = got.hdr_cycle;
     if (got.trl_cycle - s.trl_cycle > latency_max) latency_max = got.trl_cycle - s.trl_cycle;
   endfunction
 
@@ -481,6 +495,7 @@ module tb_tf_top;
   // ==========================================================================
   `include "ahs_tf_tests.svh"
   `include "ahs_tf_tests_more.svh"
+  `include "ahs_tf_tests_slots.svh"
 
   initial begin
     longint s;

@@ -235,7 +235,7 @@ task automatic wait_idle(input int tries = 2000);
     n++;
   end while (!status[0] && n < tries);
   check(status[0] == 1'b1, $sformatf("STATUS idle after disable (0x%08x)", status));
-  check(status[7:2] == 6'd0, $sformatf("every slot free while idle (STATUS 0x%08x)", status));
+  check(status[9:2] == 8'd0, $sformatf("every slot free while idle (STATUS 0x%08x)", status));
   check(status[1] == 1'b1, $sformatf("input held while idle (STATUS 0x%08x)", status));
 endtask
 

@@ -90,7 +90,7 @@ task automatic test_regs();
   reg_expect(R_BUILD, {16'(OUT_DEPTH), 1'b0, 7'(H), 3'b0, 5'(LINKS)}, '1, "BUILD");
   check(u_apb.last_cycles == 2, $sformatf("read answers in the second access cycle (%0d)", u_apb.last_cycles));
   reg_expect(R_CTRL, 32'd0, '1, "CTRL reset");
-  reg_expect(R_STATUS, 32'h3, 32'hFF, "STATUS after reset");
+  reg_expect(R_STATUS, 32'h3, 32'h3FF, "STATUS after reset");
   reg_expect(R_WT, 32'd2, '1, "WT reset");
   reg_expect(R_WP_IN, 32'd1400, '1, "WP_IN reset");
   reg_expect(R_WZ_IN, 32'd768, '1, "WZ_IN reset");
@@ -167,14 +167,39 @@ task automatic test_regs();
 endtask
 
 // ============================================================================
-// rate: the sorter's use-case-1 load on consecutive clocks
+// rate and rate_target: the sorter's use-case-1 load on consecutive clocks
 // ============================================================================
-task automatic test_rate();
+// Upper end of a one-sided 95 % Clopper-Pearson interval for a fraction lost
+function automatic real loss_bound(input int lost, input int total);
+  real lo, hi, p, term, tail;
+  if (total <= 0) return 1.0;
+  lo = 0.0;
+  hi = 1.0;
+  for (int it = 0; it < 60; it++) begin
+    p    = (lo + hi) / 2.0;
+    term = $exp(real'(total) * $ln(1.0 - p));
+    tail = term;
+    for (int k = 0; k < lost; k++) begin
+      term = term * real'(total - k) / real'(k + 1) * p / (1.0 - p);
+      tail += term;
+    end
+    if (tail > 0.05) lo = p;
+    else hi = p;
+  end
+  return hi;
+endfunction
+
+// Both tests send the same load from the same seed. rate compares every packet
+// and counter with the model and passes or fails on that alone; rate_target
+// passes or fails on the throughput and latency targets alone, so that a
+// known issue on a target never hides a model mismatch.
+task automatic test_rate(input bit target);
   stream_t st;
-  longint  cycle0, cycle1, held0, cands0;
-  real     held, per_clock;
+  longint  cycle0, cycle1, held0, cands0, seeds0, packets0, span0, gaps0, gap_sum0;
+  real     held, per_clock, steps, latency_mean;
   int      buckets;
   int      total, hits;
+  int      model_passed, model_failed;
   if (!$value$plusargs("BUCKETS=%d", buckets)) buckets = 1500;
   start();
   st             = stream_default();
@@ -185,50 +210,86 @@ task automatic test_rate();
   cycle0         = cycle;
   held0          = in_held;
   cands0         = cands_total;
+  seeds0         = seeds_total;
+  packets0       = packets_checked;
+  span0          = span_sum;
+  gaps0          = header_gaps;
+  gap_sum0       = header_gap_sum;
   src_late_max   = 0;
   latency_max    = 0;
+  latency_sum    = 0;
   stream(st);
   wait_source(st.buckets * 40);
   cycle1 = cycle;
   wait_packets();
-  held      = 100.0 * real'(in_held - held0) / real'(cycle1 - cycle0);
-  per_clock = real'(cands_total - cands0) / real'(cycle1 - cycle0);
+  held         = 100.0 * real'(in_held - held0) / real'(cycle1 - cycle0);
+  per_clock    = real'(cands_total - cands0) / real'(cycle1 - cycle0);
+  steps        = real'(packets_checked - packets0);
+  latency_mean = real'(latency_sum) / steps;
   $display("rate: %0d slices in %0d clocks, input held off %0.2f %% of clocks (target 5 %%)", st.buckets,
            cycle1 - cycle0, held);
   $display("rate: backlog %0d clocks (latest first beat behind its schedule), %0.3f candidates per clock",
            src_late_max, per_clock);
-  $display("rate: worst latency %0d clocks from slice trailer in to packet trailer out (target 128), mean %0.1f",
-           latency_max, real'(latency_sum) / real'(packets_checked));
-  check(held <= 5.0, $sformatf("input held off %0.2f %% of clocks, target 5 %%", held));
-  check(src_late_max <= 64, $sformatf("backlog of %0d clocks at the nominal load", src_late_max));
-  check(latency_max <= 128, $sformatf("worst latency %0d clocks, target 128", latency_max));
+  $display("rate: latency from slice trailer in to packet trailer out, worst %0d clocks (target 128), mean %0.1f",
+           latency_max, latency_mean);
+  $display("rate: per step, %0.2f scan records (seeds and two markers), %0.2f enumerator items (candidates and two markers)",
+           real'(seeds_total - seeds0) / steps + 2.0, real'(cands_total - cands0) / steps + 2.0);
+  $display("rate: per step at the output, %0.2f clocks from packet header to trailer, %0.2f clocks between headers",
+           real'(span_sum - span0) / steps, real'(header_gap_sum - gap_sum0) / real'(header_gaps - gaps0));
   settle("rate");
   tracks_found(0, total, hits);
   $display("rate: %0d of %0d generated tracks found", hits, total);
   print_figures("rate");
+  if (target) begin
+    model_passed  = checks_passed;
+    model_failed  = checks_failed;
+    checks_passed = 0;
+    checks_failed = 0;
+    $display("rate_target: model checks of this run, %0d passed and %0d failed, are the verdict of test rate",
+             model_passed, model_failed);
+    check(held <= 5.0, $sformatf("input held off %0.2f %% of clocks, target 5 %%", held));
+    check(src_late_max <= 64, $sformatf("backlog of %0d clocks at the nominal load", src_late_max));
+    check(latency_max <= 128, $sformatf("worst latency %0d clocks, target 128", latency_max));
+  end
 endtask
 
 // ============================================================================
-// efficiency: noise-free generated tracks at the reset windows and cuts
+// efficiency and efficiency_noise: generated tracks found at the reset
+// windows, cuts and CAND_MAX
 // ============================================================================
-task automatic test_efficiency();
+task automatic test_efficiency(input bit noise);
   stream_t st;
   int      total, hits;
   real     fraction;
   int      buckets;
-  if (!$value$plusargs("BUCKETS=%d", buckets)) buckets = 1200;
+  longint  cycle0, cands0;
+  string   name;
+  name = noise ? "efficiency_noise" : "efficiency";
+  if (!$value$plusargs("BUCKETS=%d", buckets)) buckets = 3100;
   start();
   st         = stream_default();
   st.buckets = buckets;
   st.tracks  = 1.0;
+  if (noise) begin
+    st.noise  = 9.6 - 3.0;
+    st.period = 14.4;
+  end
+  cycle0 = cycle;
+  cands0 = cands_total;
   stream(st);
-  settle("efficiency");
+  wait_source(st.buckets * 40);
+  wait_packets();
+  $display("%s: %0.3f candidates per clock", name, real'(cands_total - cands0) / real'(cycle - cycle0));
+  settle(name);
   tracks_found(0, total, hits);
   fraction = (total > 0) ? 100.0 * real'(hits) / real'(total) : 0.0;
-  $display("efficiency: %0d of %0d generated tracks found, %0.2f %% (target 99 %%)", hits, total, fraction);
-  check(total >= 500, $sformatf("efficiency sample of %0d tracks", total));
-  check(fraction >= 99.0, $sformatf("efficiency %0.2f %%, target 99 %%", fraction));
-  print_figures("efficiency");
+  $display("%s: %0d of %0d generated tracks in the acceptance found, %0.2f %% (target 99 %%)", name, hits, total,
+           fraction);
+  $display("%s: %0d lost, 95 %% upper bound of the loss %0.2f %%, cap drops %0d", name, total - hits,
+           100.0 * loss_bound(total - hits, total), model.count[C_CAP]);
+  check(total >= 3000, $sformatf("%s sample of %0d tracks, at least 3000 needed", name, total));
+  check(fraction >= 99.0, $sformatf("%s %0.2f %%, target 99 %%", name, fraction));
+  print_figures(name);
 endtask
 
 // ============================================================================
@@ -847,8 +908,10 @@ task automatic run_test(input string name);
   case (name)
     "smoke":        test_smoke();
     "regs":         test_regs();
-    "rate":         test_rate();
-    "efficiency":   test_efficiency();
+    "rate":         test_rate(1'b0);
+    "rate_target":  test_rate(1'b1);
+    "efficiency":   test_efficiency(1'b0);
+    "efficiency_noise": test_efficiency(1'b1);
     "overload":     test_overload();
     "format":       test_format();
     "epoch":        test_epoch();
@@ -860,6 +923,6 @@ task automatic run_test(input string name);
     "corners":      test_corners();
     "random":       test_random();
     "model":        test_model();
-    default:        check(1'b0, {"unknown test ", name});
+    default:        run_slot_test(name);
   endcase
 endtask
