@@ -166,20 +166,24 @@ TF_END_BUILDS := H=16 H=64 LINKS=4 LINKS=16 OUT_DEPTH=32 OUT_DEPTH=128
 TF_BUILDS    := default $(TF_END_BUILDS)
 
 # Top-level tests of the track finder, run in both simulators
-TF_TESTS     := model smoke regs rate efficiency overload format epoch backpressure enable settings \
-                counters reset corners random
+TF_TESTS     := model smoke regs rate rate_target efficiency efficiency_noise overload format epoch backpressure \
+                enable settings counters reset corners random slots_full slots_discard slots_events slots_disable \
+                slots_reset slots_backpressure slots_runs slots_nonadjacent geometry
 
 # Every test runs again from a random start state of the design in Verilator,
 # and these also in the four-state simulator
-TF_RANDOM_TESTS := smoke rate format epoch reset corners
+TF_RANDOM_TESTS := smoke rate format epoch reset corners slots_full slots_reset
 
 # Tests run at every end build, in both simulators
 TF_END_TESTS := rate corners
 
 # Failing tests kept in the suite; each one is listed in the README, as test,
-# test:simulator or, at an end build, test:build. rate misses the throughput
-# and latency targets at every build but LINKS=16.
-TF_KNOWN_FAIL := rate rate:H=16 rate:H=64 rate:LINKS=4 rate:OUT_DEPTH=32 rate:OUT_DEPTH=128
+# test:simulator or, at an end build, test:build. rate_target misses the
+# throughput target, efficiency_noise loses tracks to cap drops at the reset
+# CAND_MAX, and the slot tests find three slots where the specification has
+# four.
+TF_KNOWN_FAIL := rate_target efficiency_noise slots_full slots_events slots_disable slots_reset \
+                 slots_backpressure slots_nonadjacent
 
 TF_SIM       = $(BUILD)/tf
 TF_SOURCES   = $(shell cat $(TF_RTL_F) $(TF_TB_F) | grep -v '^+') $(TF_SVA) $(wildcard dv/tf/tests/*.svh)
