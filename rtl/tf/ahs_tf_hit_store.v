@@ -35,7 +35,7 @@ module ahs_tf_hit_store #(
     output reg  [ 3*7-1:0] st_commit_taken,
     output reg  [3*16-1:0] st_commit_drop,
     output reg  [  16-1:0] st_commit_unused,
-    output reg  [     5:0] st_slot_state,
+    output reg  [     7:0] st_slot_state,
     output wire            core_idle,
 
     // step queue to the seed scan
@@ -48,18 +48,18 @@ module ahs_tf_hit_store #(
     input  wire               sq_take,
 
     // window fields, entry e of slot s at position s * H + e
-    output wire [3*H*16-1:0] win_in_phi,
-    output wire [3*H*16-1:0] win_in_z,
-    output wire [ 3*H*2-1:0] win_in_tick,
-    output wire [   3*H-1:0] win_in_valid,
-    output wire [3*H*16-1:0] win_mid_phi,
-    output wire [3*H*16-1:0] win_mid_z,
-    output wire [ 3*H*2-1:0] win_mid_tick,
-    output wire [   3*H-1:0] win_mid_valid,
-    output wire [3*H*16-1:0] win_out_phi,
-    output wire [3*H*16-1:0] win_out_z,
-    output wire [ 3*H*2-1:0] win_out_tick,
-    output wire [   3*H-1:0] win_out_valid,
+    output wire [4*H*16-1:0] win_in_phi,
+    output wire [4*H*16-1:0] win_in_z,
+    output wire [ 4*H*2-1:0] win_in_tick,
+    output wire [   4*H-1:0] win_in_valid,
+    output wire [4*H*16-1:0] win_mid_phi,
+    output wire [4*H*16-1:0] win_mid_z,
+    output wire [ 4*H*2-1:0] win_mid_tick,
+    output wire [   4*H-1:0] win_mid_valid,
+    output wire [4*H*16-1:0] win_out_phi,
+    output wire [4*H*16-1:0] win_out_z,
+    output wire [ 4*H*2-1:0] win_out_tick,
+    output wire [   4*H-1:0] win_out_valid,
 
     // step end from the enumerator
     input wire       sd_valid,
@@ -94,7 +94,8 @@ module ahs_tf_hit_store #(
     // Sizes and codes
     // ------------------------------------------------------------------------
     // verilog_format: off
-    localparam SLOTS     = 3;
+    localparam SLOTS     = AHS_TF_SLOTS;
+    localparam QUEUE_W   = $clog2(AHS_TF_QUEUE_DEPTH + 1);
     localparam LAYERS    = 3;
     localparam INDEX_W   = $clog2(H);
     localparam FILL_W    = INDEX_W + 1;
@@ -114,6 +115,8 @@ module ahs_tf_hit_store #(
     localparam [2:0] SLOT_ACTIVE   = 3'd3;
     localparam [2:0] SLOT_DONE     = 3'd4;
 
+    localparam [QUEUE_W-1:0] QUEUE_EMPTY = {QUEUE_W{1'b0}};
+
     localparam DRAIN_CLOCKS = AHS_TF_GEOM_STAGES + 1;
     // verilog_format: on
 
@@ -129,7 +132,7 @@ module ahs_tf_hit_store #(
     function [1:0] next_slot;
         input [1:0] slot;
         begin
-            next_slot = (slot == 2'd2) ? 2'd0 : slot + 2'd1;
+            next_slot = slot + 2'd1;
         end
     endfunction
 
@@ -179,15 +182,15 @@ module ahs_tf_hit_store #(
         end
     endgenerate
 
-    // Free slot nearest the hint, so slots are used in turn
+    // First free slot from the hint on, so slots are used in turn
     always @(*) begin
-        alloc_slot = alloc_hint_q;
-        if (!slot_free[alloc_hint_q]) begin
-            if (slot_free[next_slot(alloc_hint_q)]) begin
-                alloc_slot = next_slot(alloc_hint_q);
-            end else begin
-                alloc_slot = next_slot(next_slot(alloc_hint_q));
-            end
+        alloc_slot = alloc_hint_q + 2'd3;
+        if (slot_free[alloc_hint_q]) begin
+            alloc_slot = alloc_hint_q;
+        end else if (slot_free[alloc_hint_q+2'd1]) begin
+            alloc_slot = alloc_hint_q + 2'd1;
+        end else if (slot_free[alloc_hint_q+2'd2]) begin
+            alloc_slot = alloc_hint_q + 2'd2;
         end
     end
 
@@ -287,14 +290,14 @@ module ahs_tf_hit_store #(
     // ------------------------------------------------------------------------
     // A slice that ends while the queue is empty is offered at once, and the
     // scan may take it in the clock of its end.
-    reg  [1:0] queue_q       [0:SLOTS-1];
-    reg  [1:0] queue_count_q;
-    wire       commit_now;
-    wire       queue_empty;
-    wire [1:0] head_slot;
+    reg  [        1:0] queue_q       [0:AHS_TF_QUEUE_DEPTH-1];
+    reg  [QUEUE_W-1:0] queue_count_q;
+    wire               commit_now;
+    wire               queue_empty;
+    wire [        1:0] head_slot;
 
     assign commit_now = gs_commit && loading;
-    assign queue_empty = (queue_count_q == 2'd0);
+    assign queue_empty = (queue_count_q == QUEUE_EMPTY);
     assign head_slot = queue_empty ? load_slot_q : queue_q[0];
     assign sq_valid = !queue_empty || commit_now;
     assign sq_slot = head_slot;
@@ -306,19 +309,21 @@ module ahs_tf_hit_store #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            for (s = 0; s < SLOTS; s = s + 1) begin
+            for (s = 0; s < AHS_TF_QUEUE_DEPTH; s = s + 1) begin
                 queue_q[s] <= 2'd0;
             end
-            queue_count_q <= 2'd0;
+            queue_count_q <= QUEUE_EMPTY;
         end else begin
             if (sq_take && !queue_empty) begin
-                queue_q[0] <= queue_q[1];
-                queue_q[1] <= queue_q[2];
+                for (s = 0; s < AHS_TF_QUEUE_DEPTH - 1; s = s + 1) begin
+                    queue_q[s] <= queue_q[s+1];
+                end
             end
             if (commit_now && !(sq_take && queue_empty)) begin
-                queue_q[queue_count_q-{1'b0, sq_take}] <= load_slot_q;
+                queue_q[queue_count_q-{{(QUEUE_W-1) {1'b0}}, sq_take}] <= load_slot_q;
             end
-            queue_count_q <= queue_count_q + {1'b0, commit_now} - {1'b0, sq_take};
+            queue_count_q <= queue_count_q + {{(QUEUE_W - 1) {1'b0}}, commit_now}
+                - {{(QUEUE_W - 1) {1'b0}}, sq_take};
         end
     end
 
@@ -545,8 +550,8 @@ module ahs_tf_hit_store #(
     // ------------------------------------------------------------------------
     // Window fields in flops
     // ------------------------------------------------------------------------
-    wire [3*H*WIN_W-1:0] win_fields[0:LAYERS-1];
-    wire [      3*H-1:0] win_valid [0:LAYERS-1];
+    wire [SLOTS*H*WIN_W-1:0] win_fields[0:LAYERS-1];
+    wire [      SLOTS*H-1:0] win_valid [0:LAYERS-1];
 
     generate
         for (gl = 0; gl < LAYERS; gl = gl + 1) begin : g_win_layer
@@ -665,7 +670,7 @@ module ahs_tf_hit_store #(
         end
     endgenerate
 
-    // Slot in the upper address bits; slot 3 is never used
+    // Slot in the upper address bits
     function [BANK_AW-1:0] bank_address;
         input [1:0] slot;
         input [ROW_W-1:0] row;

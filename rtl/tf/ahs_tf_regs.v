@@ -44,7 +44,7 @@ module ahs_tf_regs #(
     input  wire        rx_held,
     input  wire        core_idle,
     input  wire        fit_idle,
-    input  wire [ 5:0] st_slot_state,
+    input  wire [ 7:0] st_slot_state,
     // counter events
     input  wire        rx_commit,
     input  wire [ 5:0] rx_fmt_error,
@@ -425,9 +425,9 @@ module ahs_tf_regs #(
             AHS_TF_REG_BUILD:     global_value = BUILD_VALUE;
             AHS_TF_REG_CTRL:      global_value = ctrl_value;
             AHS_TF_REG_STATUS: begin
-                global_value[0]   = status_idle;
-                global_value[1]   = rx_held;
-                global_value[7:2] = st_slot_state;
+                global_value[AHS_TF_STATUS_IDLE_BIT] = status_idle;
+                global_value[AHS_TF_STATUS_HELD_BIT] = rx_held;
+                global_value[AHS_TF_STATUS_SLOTS_LSB+:AHS_TF_STATUS_SLOTS_W] = st_slot_state;
             end
             AHS_TF_REG_WT:        global_value = wt_value;
             AHS_TF_REG_WP_IN:     global_value[AHS_TF_WIN_W-1:0] = wp_in_q;

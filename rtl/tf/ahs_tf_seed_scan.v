@@ -25,18 +25,18 @@ module ahs_tf_seed_scan #(
     output wire               sq_take,
 
     // window fields of the store
-    input wire [3*H*16-1:0] win_in_phi,
-    input wire [3*H*16-1:0] win_in_z,
-    input wire [ 3*H*2-1:0] win_in_tick,
-    input wire [   3*H-1:0] win_in_valid,
-    input wire [3*H*16-1:0] win_mid_phi,
-    input wire [3*H*16-1:0] win_mid_z,
-    input wire [ 3*H*2-1:0] win_mid_tick,
-    input wire [   3*H-1:0] win_mid_valid,
-    input wire [3*H*16-1:0] win_out_phi,
-    input wire [3*H*16-1:0] win_out_z,
-    input wire [ 3*H*2-1:0] win_out_tick,
-    input wire [   3*H-1:0] win_out_valid,
+    input wire [4*H*16-1:0] win_in_phi,
+    input wire [4*H*16-1:0] win_in_z,
+    input wire [ 4*H*2-1:0] win_in_tick,
+    input wire [   4*H-1:0] win_in_valid,
+    input wire [4*H*16-1:0] win_mid_phi,
+    input wire [4*H*16-1:0] win_mid_z,
+    input wire [ 4*H*2-1:0] win_mid_tick,
+    input wire [   4*H-1:0] win_mid_valid,
+    input wire [4*H*16-1:0] win_out_phi,
+    input wire [4*H*16-1:0] win_out_z,
+    input wire [ 4*H*2-1:0] win_out_tick,
+    input wire [   4*H-1:0] win_out_valid,
 
     // seed records to the enumerator
     output wire                 sr_valid,
@@ -94,6 +94,8 @@ module ahs_tf_seed_scan #(
     reg  [          1:0] state_q;
     reg  [          1:0] step_cur_q;
     reg  [          1:0] step_prev_q;
+    reg  [          3:0] cur_select_q;
+    reg  [          3:0] prev_select_q;
     reg                  step_adjacent_q;
     reg  [   FILL_W-1:0] seeds_prev_q;
     reg  [   FILL_W-1:0] seeds_cur_q;
@@ -184,6 +186,8 @@ module ahs_tf_seed_scan #(
             state_q         <= SCAN_IDLE;
             step_cur_q      <= 2'd0;
             step_prev_q     <= 2'd0;
+            cur_select_q    <= 4'b0001;
+            prev_select_q   <= 4'b0001;
             step_adjacent_q <= 1'b0;
             seeds_prev_q    <= {FILL_W{1'b0}};
             seeds_cur_q     <= {FILL_W{1'b0}};
@@ -208,6 +212,8 @@ module ahs_tf_seed_scan #(
             if (idle) begin
                 step_cur_q      <= sq_slot;
                 step_prev_q     <= sq_prev_slot;
+                cur_select_q    <= 4'b0001 << sq_slot;
+                prev_select_q   <= 4'b0001 << sq_prev_slot;
                 step_adjacent_q <= sq_adjacent;
                 seeds_prev_q    <= sq_seeds_prev;
                 seeds_cur_q     <= sq_seeds_cur;
@@ -242,8 +248,8 @@ module ahs_tf_seed_scan #(
     localparam BOUNDS_W = 8 + 2 + 2 + 2 * 16 + 2 * 16 + 2 * ZB_W + 2 * ZB_W;
 
     reg  [BOUNDS_W-1:0] bounds_q;
-    reg  [BOUNDS_W-1:0] first_q          [0:2];
-    reg  [         7:0] first_time_prev_q[0:2];
+    reg  [BOUNDS_W-1:0] first_q          [0:AHS_TF_SLOTS-1];
+    reg  [         7:0] first_time_prev_q[0:AHS_TF_SLOTS-1];
     reg                 first_issue_q;
     wire [BOUNDS_W-1:0] first_bounds;
     wire [BOUNDS_W-1:0] seed_bounds_now;
@@ -291,7 +297,7 @@ module ahs_tf_seed_scan #(
     );
 
     generate
-        for (gk = 0; gk < 3; gk = gk + 1) begin : g_first
+        for (gk = 0; gk < AHS_TF_SLOTS; gk = gk + 1) begin : g_first
             wire [15:0] phi;
             wire [15:0] z;
             wire [ 1:0] tick;
@@ -375,7 +381,7 @@ module ahs_tf_seed_scan #(
     endfunction
 
     function [15:0] field16;
-        input [3*H*16-1:0] bus;
+        input [4*H*16-1:0] bus;
         input [INDEX_W+1:0] entry;
         begin
             field16 = bus[{entry, 4'd0}+:16];
@@ -383,7 +389,7 @@ module ahs_tf_seed_scan #(
     endfunction
 
     function [1:0] field2;
-        input [3*H*2-1:0] bus;
+        input [4*H*2-1:0] bus;
         input [INDEX_W+1:0] entry;
         begin
             field2 = bus[{entry, 1'b0}+:2];
@@ -425,10 +431,10 @@ module ahs_tf_seed_scan #(
 
     generate
         for (gk = 0; gk < 2; gk = gk + 1) begin : g_side
-            wire [3*H*16-1:0] phi_bus;
-            wire [3*H*16-1:0] z_bus;
-            wire [ 3*H*2-1:0] tick_bus;
-            wire [   3*H-1:0] valid_bus;
+            wire [4*H*16-1:0] phi_bus;
+            wire [4*H*16-1:0] z_bus;
+            wire [ 4*H*2-1:0] tick_bus;
+            wire [   4*H-1:0] valid_bus;
             wire              phi_all;
             wire              phi_wrap;
             wire [      15:0] phi_lo;
@@ -456,11 +462,11 @@ module ahs_tf_seed_scan #(
             assign z_hi     = b_z_hi_q[ZB_W*gk+:ZB_W];
 
             for (gh = 0; gh < 2; gh = gh + 1) begin : g_half
-                wire [1:0] slot;
+                wire [3:0] slot;
                 wire       half_open;
                 wire [3:0] time_ok_half;
 
-                assign slot         = (gh == 1) ? step_cur_q : step_prev_q;
+                assign slot         = (gh == 1) ? cur_select_q : prev_select_q;
                 assign half_open    = (gh == 1) || step_adjacent_q;
                 assign time_ok_half = b_time_ok_q[4*gh+:4];
 
@@ -490,42 +496,43 @@ module ahs_tf_seed_scan #(
         end
     endgenerate
 
+    // Slot select in front of the compare, from a one-hot slot
     function [15:0] pick16;
-        input [3*H*16-1:0] bus;
-        input [1:0] slot;
+        input [4*H*16-1:0] bus;
+        input [3:0] slot;
         input integer entry;
+        integer k;
         begin
-            case (slot)
-                2'd0:    pick16 = bus[16*entry+:16];
-                2'd1:    pick16 = bus[16*(H+entry)+:16];
-                default: pick16 = bus[16*(2*H+entry)+:16];
-            endcase
+            pick16 = 16'd0;
+            for (k = 0; k < 4; k = k + 1) begin
+                pick16 = pick16 | (bus[16*(k*H+entry)+:16] & {16{slot[k]}});
+            end
         end
     endfunction
 
     function [1:0] pick2;
-        input [3*H*2-1:0] bus;
-        input [1:0] slot;
+        input [4*H*2-1:0] bus;
+        input [3:0] slot;
         input integer entry;
+        integer k;
         begin
-            case (slot)
-                2'd0:    pick2 = bus[2*entry+:2];
-                2'd1:    pick2 = bus[2*(H+entry)+:2];
-                default: pick2 = bus[2*(2*H+entry)+:2];
-            endcase
+            pick2 = 2'd0;
+            for (k = 0; k < 4; k = k + 1) begin
+                pick2 = pick2 | (bus[2*(k*H+entry)+:2] & {2{slot[k]}});
+            end
         end
     endfunction
 
     function pick1;
-        input [3*H-1:0] bus;
-        input [1:0] slot;
+        input [4*H-1:0] bus;
+        input [3:0] slot;
         input integer entry;
+        integer k;
         begin
-            case (slot)
-                2'd0:    pick1 = bus[entry];
-                2'd1:    pick1 = bus[H+entry];
-                default: pick1 = bus[2*H+entry];
-            endcase
+            pick1 = 1'b0;
+            for (k = 0; k < 4; k = k + 1) begin
+                pick1 = pick1 | (bus[k*H+entry] & slot[k]);
+            end
         end
     endfunction
 

@@ -116,7 +116,7 @@ module ahs_tf_top #(
     wire [        3*AHS_TF_TAKEN_W-1:0] st_commit_taken;
     wire [          3*AHS_TF_CNT_W-1:0] st_commit_drop;
     wire [            AHS_TF_CNT_W-1:0] st_commit_unused;
-    wire [                         5:0] st_slot_state;
+    wire [                         7:0] st_slot_state;
     wire                                core_idle;
 
     // enumerator events
@@ -245,18 +245,18 @@ module ahs_tf_top #(
     wire                          sq_take;
 
     // window fields
-    wire [  3*H*AHS_TF_PHI_W-1:0] win_in_phi;
-    wire [3*H*AHS_TF_COORD_W-1:0] win_in_z;
-    wire [ 3*H*AHS_TF_TICK_W-1:0] win_in_tick;
-    wire [               3*H-1:0] win_in_valid;
-    wire [  3*H*AHS_TF_PHI_W-1:0] win_mid_phi;
-    wire [3*H*AHS_TF_COORD_W-1:0] win_mid_z;
-    wire [ 3*H*AHS_TF_TICK_W-1:0] win_mid_tick;
-    wire [               3*H-1:0] win_mid_valid;
-    wire [  3*H*AHS_TF_PHI_W-1:0] win_out_phi;
-    wire [3*H*AHS_TF_COORD_W-1:0] win_out_z;
-    wire [ 3*H*AHS_TF_TICK_W-1:0] win_out_tick;
-    wire [               3*H-1:0] win_out_valid;
+    wire [  4*H*AHS_TF_PHI_W-1:0] win_in_phi;
+    wire [4*H*AHS_TF_COORD_W-1:0] win_in_z;
+    wire [ 4*H*AHS_TF_TICK_W-1:0] win_in_tick;
+    wire [               4*H-1:0] win_in_valid;
+    wire [  4*H*AHS_TF_PHI_W-1:0] win_mid_phi;
+    wire [4*H*AHS_TF_COORD_W-1:0] win_mid_z;
+    wire [ 4*H*AHS_TF_TICK_W-1:0] win_mid_tick;
+    wire [               4*H-1:0] win_mid_valid;
+    wire [  4*H*AHS_TF_PHI_W-1:0] win_out_phi;
+    wire [4*H*AHS_TF_COORD_W-1:0] win_out_z;
+    wire [ 4*H*AHS_TF_TICK_W-1:0] win_out_tick;
+    wire [               4*H-1:0] win_out_valid;
 
     // seed records
     wire                          sr_valid;

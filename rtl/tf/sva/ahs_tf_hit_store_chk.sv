@@ -14,7 +14,7 @@ module ahs_tf_hit_store_chk #(
     input wire                       st_slot_ready,
     input wire                       st_commit,
     input wire [               20:0] st_commit_taken,
-    input wire [                5:0] st_slot_state,
+    input wire [                7:0] st_slot_state,
     input wire                       core_idle,
     input wire                       sq_valid,
     input wire [                1:0] sq_slot,
@@ -25,8 +25,11 @@ module ahs_tf_hit_store_chk #(
     input wire [                1:0] sd_slot,
     input wire                       scan_idle,
     input wire                       enum_idle,
-    input wire [                8:0] slot_states,
-    input wire [                2:0] slot_release,
+    input wire [               11:0] slot_states,
+    input wire [                3:0] slot_release,
+    input wire [                1:0] queue_count,
+    input wire                       commit_now,
+    input wire [                1:0] load_slot,
     input wire                       loading,
     input wire                       drained,
     input wire                       alloc_free,
@@ -39,7 +42,8 @@ module ahs_tf_hit_store_chk #(
     localparam [2:0] SLOT_COMPLETE = 3'd2;
     localparam [2:0] SLOT_ACTIVE   = 3'd3;
     localparam [2:0] SLOT_DONE     = 3'd4;
-    localparam       SLOTS         = 3;
+    localparam       SLOTS         = 4;
+    localparam       QUEUE_DEPTH   = 3;
     localparam integer H_I         = H;
     localparam [6:0] TAKEN_MAX     = H_I[6:0];
     // verilog_format: on
@@ -72,14 +76,15 @@ module ahs_tf_hit_store_chk #(
     assign checking = armed_q && active_q;
 
     // Steps taken by the scan and not yet ended, with the slots they read.
-    // Steps end in the order they are taken.
+    // Steps end in the order they are taken, and up to four can be open
+    // when non-adjacent steps wait for output credits.
     reg [2:0] step_slot_q[0:SLOTS-1];
     reg [2:0] step_prev_q[0:SLOTS-1];
-    reg [1:0] steps_q;
+    reg [2:0] steps_q;
     reg [2:0] step_slot_next[0:SLOTS-1];
     reg [2:0] step_prev_next[0:SLOTS-1];
-    reg [2:0] read_by_step;
-    reg [1:0] steps_after_end;
+    reg [3:0] read_by_step;
+    reg [2:0] steps_after_end;
 
     // A slot code 3'b100 marks no slot
 
@@ -90,23 +95,25 @@ module ahs_tf_hit_store_chk #(
         end
         steps_after_end = steps_q;
         if (sd_valid) begin
-            step_slot_next[0] = step_slot_q[1];
-            step_prev_next[0] = step_prev_q[1];
-            step_slot_next[1] = step_slot_q[2];
-            step_prev_next[1] = step_prev_q[2];
-            steps_after_end   = steps_q - 2'd1;
+            for (s = 0; s < SLOTS - 1; s = s + 1) begin
+                step_slot_next[s] = step_slot_q[s+1];
+                step_prev_next[s] = step_prev_q[s+1];
+            end
+            step_slot_next[SLOTS-1] = 3'b100;
+            step_prev_next[SLOTS-1] = 3'b100;
+            steps_after_end         = steps_q - 3'd1;
         end
-        if (sq_take) begin
-            step_slot_next[steps_after_end] = {1'b0, sq_slot};
-            step_prev_next[steps_after_end] = sq_adjacent ? {1'b0, sq_prev_slot} : 3'b100;
+        if (sq_take && steps_after_end < SLOTS) begin
+            step_slot_next[steps_after_end[1:0]] = {1'b0, sq_slot};
+            step_prev_next[steps_after_end[1:0]] = sq_adjacent ? {1'b0, sq_prev_slot} : 3'b100;
         end
     end
 
     // Slots that steps still read after this edge
     always @(*) begin
-        read_by_step = 3'b000;
+        read_by_step = 4'b0000;
         for (s = 0; s < SLOTS; s = s + 1) begin
-            if (s < {30'd0, steps_after_end} + {31'd0, sq_take}) begin
+            if (s < {29'd0, steps_after_end} + {31'd0, sq_take}) begin
                 read_by_step[step_slot_next[s][1:0]] = 1'b1;
                 if (!step_prev_next[s][2]) begin
                     read_by_step[step_prev_next[s][1:0]] = 1'b1;
@@ -121,20 +128,65 @@ module ahs_tf_hit_store_chk #(
                 step_slot_q[s] <= 3'b100;
                 step_prev_q[s] <= 3'b100;
             end
-            steps_q <= 2'd0;
+            steps_q <= 3'd0;
         end else begin
             for (s = 0; s < SLOTS; s = s + 1) begin
                 step_slot_q[s] <= step_slot_next[s];
                 step_prev_q[s] <= step_prev_next[s];
             end
-            steps_q <= steps_after_end + {1'b0, sq_take};
+            steps_q <= steps_after_end + {2'b00, sq_take};
         end
     end
 
-    wire [2:0] slot_done = {
-        slot_states[8:6] == SLOT_DONE, slot_states[5:3] == SLOT_DONE, slot_states[2:0] == SLOT_DONE
+    // Committed slots in commit order, each to be taken exactly once
+    reg [1:0] order_q[0:SLOTS-1];
+    reg [2:0] order_count_q;
+    reg [1:0] order_next[0:SLOTS-1];
+    reg [2:0] order_after_take;
+
+    always @(*) begin
+        for (s = 0; s < SLOTS; s = s + 1) begin
+            order_next[s] = order_q[s];
+        end
+        order_after_take = order_count_q;
+        if (sq_take && order_count_q != 3'd0) begin
+            for (s = 0; s < SLOTS - 1; s = s + 1) begin
+                order_next[s] = order_q[s+1];
+            end
+            order_after_take = order_count_q - 3'd1;
+        end
+        if (commit_now && !(sq_take && order_count_q == 3'd0) && order_after_take < SLOTS) begin
+            order_next[order_after_take[1:0]] = load_slot;
+        end
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            for (s = 0; s < SLOTS; s = s + 1) begin
+                order_q[s] <= 2'd0;
+            end
+            order_count_q <= 3'd0;
+        end else begin
+            for (s = 0; s < SLOTS; s = s + 1) begin
+                order_q[s] <= order_next[s];
+            end
+            if (commit_now && !(sq_take && order_count_q == 3'd0)) begin
+                order_count_q <= order_after_take + 3'd1;
+            end else begin
+                order_count_q <= order_after_take;
+            end
+        end
+    end
+
+    wire [1:0] order_head = (order_count_q == 3'd0) ? load_slot : order_q[0];
+
+    wire [3:0] slot_done = {
+        slot_states[11:9] == SLOT_DONE,
+        slot_states[8:6] == SLOT_DONE,
+        slot_states[5:3] == SLOT_DONE,
+        slot_states[2:0] == SLOT_DONE
     };
-    wire [2:0] slot_ending = sd_valid ? (3'b001 << sd_slot) : 3'b000;
+    wire [3:0] slot_ending = sd_valid ? (4'b0001 << sd_slot) : 4'b0000;
     wire [2:0] state_taken = slot_states[3*sq_slot+:3];
     wire [2:0] state_prev = slot_states[3*sq_prev_slot+:3];
     wire [2:0] state_ended = slot_states[3*sd_slot+:3];
@@ -201,21 +253,37 @@ module ahs_tf_hit_store_chk #(
 
     a_end_of_running_step :
     assert property (@(posedge clk) disable iff (!checking)
-        sd_valid |-> steps_q != 2'd0 && {1'b0, sd_slot} == step_slot_q[0] && state_ended == SLOT_ACTIVE);
+        sd_valid |-> steps_q != 3'd0 && {1'b0, sd_slot} == step_slot_q[0] && state_ended == SLOT_ACTIVE);
+
+    a_open_steps_bound :
+    assert property (@(posedge clk) disable iff (!checking) steps_q <= SLOTS);
 
     a_no_release_while_read :
-    assert property (@(posedge clk) disable iff (!checking) (slot_release & read_by_step) == 3'b000);
+    assert property (@(posedge clk) disable iff (!checking) (slot_release & read_by_step) == 4'b0000);
 
     a_release_after_step :
-    assert property (@(posedge clk) disable iff (!checking) (slot_release & ~(slot_done | slot_ending)) == 3'b000);
+    assert property (@(posedge clk) disable iff (!checking) (slot_release & ~(slot_done | slot_ending)) == 4'b0000);
+
+    // ------------------------------------------------------------------------
+    // Step queue
+    // ------------------------------------------------------------------------
+    a_queue_never_overflows :
+    assert property (@(posedge clk) disable iff (!checking)
+        queue_count <= QUEUE_DEPTH && !(commit_now && !sq_take && queue_count == QUEUE_DEPTH));
+
+    a_queue_matches_commits :
+    assert property (@(posedge clk) disable iff (!checking) {1'b0, queue_count} == order_count_q);
+
+    a_take_in_commit_order :
+    assert property (@(posedge clk) disable iff (!checking) sq_take |-> sq_slot == order_head);
 
     // Every slot is free once the receiver has drained and the step units
     // have nothing left
     a_no_slot_leak :
-    assert property (@(posedge clk) disable iff (!checking) units_quiet [* 3] |-> st_slot_state == 6'd0);
+    assert property (@(posedge clk) disable iff (!checking) units_quiet [* 3] |-> st_slot_state == 8'd0);
 
     a_idle_slots_free :
-    assert property (@(posedge clk) disable iff (!checking) core_idle |-> st_slot_state == 6'd0);
+    assert property (@(posedge clk) disable iff (!checking) core_idle |-> st_slot_state == 8'd0);
 
 endmodule
 
@@ -243,8 +311,11 @@ bind ahs_tf_hit_store ahs_tf_hit_store_chk #(
     .sd_slot        (sd_slot),
     .scan_idle      (scan_idle),
     .enum_idle      (enum_idle),
-    .slot_states    ({state_q[2], state_q[1], state_q[0]}),
+    .slot_states    ({state_q[3], state_q[2], state_q[1], state_q[0]}),
     .slot_release   (slot_release),
+    .queue_count    (queue_count_q),
+    .commit_now     (commit_now),
+    .load_slot      (load_slot_q),
     .loading        (loading),
     .drained        (drained),
     .alloc_free     (slot_free[alloc_slot]),
