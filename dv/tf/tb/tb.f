@@ -7,3 +7,4 @@ dv/bfm/ahs_apb_master.sv
 dv/tf/bfm/ahs_tf_slice_src.sv
 dv/tf/bfm/ahs_tf_track_sink.sv
 dv/tf/tb/tb_tf_top.sv
+dv/tf/probe/ahs_tf_loop_probe.sv

@@ -1,0 +1,240 @@
+// ============================================================================
+// ahs_tf_loop_probe.sv : clocks per step in the slot loop
+// ============================================================================
+module ahs_tf_loop_probe (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s_take_trailer,
+    input logic       m_take_trailer,
+    input logic       header_waits,
+    input logic       header_slot_ready,
+    input logic       header_start_open,
+    input logic       rx_do_start,
+    input logic       rx_do_commit,
+    input logic       store_start,
+    input logic [1:0] store_alloc_slot,
+    input logic       store_commit,
+    input logic       store_discard,
+    input logic [1:0] store_load_slot,
+    input logic [3:0] store_release,
+    input logic       scan_take,
+    input logic [1:0] scan_take_slot,
+    input logic       scan_trailer,
+    input logic       enum_header,
+    input logic       enum_trailer,
+    input logic [1:0] enum_trailer_slot
+);
+
+    // ------------------------------------------------------------------------
+    // Parts of the loop
+    // ------------------------------------------------------------------------
+    typedef enum int {
+        SPACING,
+        SLOT_WAIT,
+        START_STORE,
+        LOAD,
+        COMMIT_TAKE,
+        SCAN,
+        ENUMERATION,
+        TRAILER_RELEASE,
+        ACCEPT_COMMIT,
+        RX_STORE,
+        TRAILER_OUT,
+        LATENCY,
+        PARTS
+    } part_e;
+
+    string names[PARTS] = '{
+        "header start spacing",
+        "header wait for a slot",
+        "start to store",
+        "load (store start to commit)",
+        "commit to take",
+        "scan records (take to trailer record)",
+        "enumeration (header to trailer marker)",
+        "trailer to release",
+        "latency: trailer in to receiver commit",
+        "latency: receiver commit to store commit",
+        "latency: trailer marker to packet trailer out",
+        "latency: trailer in to packet trailer out"
+    };
+
+    longint sum[PARTS];
+    longint count[PARTS];
+    longint worst[PARTS];
+
+    function automatic void add(part_e part, longint clocks);
+        sum[part] += clocks;
+        count[part]++;
+        if (clocks > worst[part]) worst[part] = clocks;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Event times
+    // ------------------------------------------------------------------------
+    longint cycle;
+    longint trailer_in[$];
+    longint rx_commit_time[$];
+    longint rx_start_time[$];
+    longint enum_header_time[$];
+    longint marker_time[$];
+    longint enum_trailer_time[$];
+    longint store_start_time[4];
+    longint store_commit_time[4];
+    longint take_time[4];
+    longint trailer_time[4];
+    bit     trailer_seen[4];
+    longint accept_pending;
+
+    initial begin
+        cycle = 0;
+        for (int p = 0; p < PARTS; p++) begin
+            sum[p]   = 0;
+            count[p] = 0;
+            worst[p] = 0;
+        end
+        for (int s = 0; s < 4; s++) trailer_seen[s] = 0;
+    end
+
+    always @(posedge clk) begin
+        cycle++;
+        if (!rst_n) begin
+            trailer_in.delete();
+            rx_commit_time.delete();
+            rx_start_time.delete();
+            enum_header_time.delete();
+            enum_trailer_time.delete();
+            marker_time.delete();
+            for (int s = 0; s < 4; s++) trailer_seen[s] = 0;
+        end else begin
+            // input and receiver
+            if (header_waits && header_slot_ready && !header_start_open) add(SPACING, 1);
+            if (header_waits && !header_slot_ready) add(SLOT_WAIT, 1);
+            if (s_take_trailer) trailer_in.push_back(cycle);
+            if (rx_do_start) rx_start_time.push_back(cycle);
+            if (rx_do_commit && trailer_in.size() > 0) begin
+                longint entered;
+                entered = trailer_in.pop_front();
+                add(ACCEPT_COMMIT, cycle - entered);
+                rx_commit_time.push_back(entered);
+                rx_commit_time.push_back(cycle);
+            end
+
+            // store
+            if (store_start && rx_start_time.size() > 0) begin
+                add(START_STORE, cycle - rx_start_time.pop_front());
+                store_start_time[store_alloc_slot] = cycle;
+            end
+            if (store_commit) begin
+                add(LOAD, cycle - store_start_time[store_load_slot]);
+                store_commit_time[store_load_slot] = cycle;
+                if (rx_commit_time.size() >= 2) begin
+                    longint entered;
+                    longint committed;
+                    entered   = rx_commit_time.pop_front();
+                    committed = rx_commit_time.pop_front();
+                    add(RX_STORE, cycle - committed);
+                    marker_time.push_back(entered);
+                end
+            end
+
+            // scan and enumerator
+            if (scan_take) begin
+                add(COMMIT_TAKE, cycle - store_commit_time[scan_take_slot]);
+                take_time[scan_take_slot] = cycle;
+            end
+            if (scan_trailer) begin
+                // the take of the step is the oldest take without a trailer
+                longint oldest;
+                int     slot;
+                oldest = -1;
+                slot   = -1;
+                for (int s = 0; s < 4; s++) begin
+                    if (take_time[s] >= 0 && (oldest < 0 || take_time[s] < oldest)) begin
+                        oldest = take_time[s];
+                        slot   = s;
+                    end
+                end
+                if (slot >= 0) begin
+                    add(SCAN, cycle - oldest + 1);
+                    take_time[slot] = -1;
+                end
+            end
+            if (enum_header) enum_header_time.push_back(cycle);
+            if (enum_trailer) begin
+                if (enum_header_time.size() > 0) add(ENUMERATION, cycle - enum_header_time.pop_front() + 1);
+                enum_trailer_time.push_back(cycle);
+                trailer_time[enum_trailer_slot] = cycle;
+                trailer_seen[enum_trailer_slot] = 1;
+            end
+            for (int s = 0; s < 4; s++) begin
+                if (store_release[s] && trailer_seen[s]) begin
+                    add(TRAILER_RELEASE, cycle - trailer_time[s]);
+                    trailer_seen[s] = 0;
+                end
+            end
+
+            // output
+            if (m_take_trailer && enum_trailer_time.size() > 0) begin
+                add(TRAILER_OUT, cycle - enum_trailer_time.pop_front());
+            end
+            if (m_take_trailer && marker_time.size() > 0) begin
+                add(LATENCY, cycle - marker_time.pop_front());
+            end
+        end
+    end
+
+    // Takes start unset; the store never takes a step in the first clock
+    initial begin
+        for (int s = 0; s < 4; s++) take_time[s] = -1;
+    end
+
+    // ------------------------------------------------------------------------
+    // Report
+    // ------------------------------------------------------------------------
+    final begin
+        longint steps;
+        if ($test$plusargs("LOOP_STATS")) begin
+            steps = count[LOAD];
+            $display("loop: %0d steps", steps);
+            for (int p = 0; p < PARTS; p++) begin
+                if (p == SPACING || p == SLOT_WAIT) begin
+                    $display("loop: %-46s mean %7.2f clocks per step, %0d clocks in all", names[p],
+                             (steps > 0) ? real'(sum[p]) / real'(steps) : 0.0, sum[p]);
+                end else begin
+                    $display("loop: %-46s mean %7.2f clocks, worst %0d, over %0d", names[p],
+                             (count[p] > 0) ? real'(sum[p]) / real'(count[p]) : 0.0, worst[p], count[p]);
+                end
+            end
+        end
+    end
+
+endmodule
+
+// The probe reads nets inside the units, which a netlist does not keep
+`ifndef AHS_GATES
+bind ahs_tf_top ahs_tf_loop_probe u_loop_probe (
+    .clk              (clk),
+    .rst_n            (rst_sync_n),
+    .s_take_trailer   (s_axis_tvalid && s_axis_tready && s_axis_tuser == 2'd2),
+    .m_take_trailer   (m_axis_tvalid && m_axis_tready && m_axis_tuser == 2'd2),
+    .header_waits     (u_slice_rx.head_valid && u_slice_rx.state_between && u_slice_rx.head_is_header
+                       && !u_slice_rx.beat_fails),
+    .header_slot_ready(st_slot_ready),
+    .header_start_open(u_slice_rx.start_open),
+    .rx_do_start      (u_slice_rx.do_start),
+    .rx_do_commit     (u_slice_rx.do_commit),
+    .store_start      (gs_start),
+    .store_alloc_slot (u_hit_store.alloc_slot),
+    .store_commit     (gs_commit && u_hit_store.loading),
+    .store_discard    (gs_discard),
+    .store_load_slot  (u_hit_store.load_slot_q),
+    .store_release    (4'(u_hit_store.slot_release)),
+    .scan_take        (sq_take),
+    .scan_take_slot   (sq_slot),
+    .scan_trailer     (u_seed_scan.room && u_seed_scan.state_q == 2'd3),
+    .enum_header      (u_pair_enum.fire && u_pair_enum.cur_kind_q == 2'd1),
+    .enum_trailer     (sd_valid),
+    .enum_trailer_slot(sd_slot)
+);
+`endif
