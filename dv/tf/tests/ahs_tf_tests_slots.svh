@@ -488,6 +488,72 @@ task automatic test_geometry();
 endtask
 
 // ============================================================================
+// saturation: counters preloaded near the top, then pushed past it
+// ============================================================================
+// The counters start from values written into their flops by the testbench.
+// A force and release at a falling edge while the block is idle holds until
+// the flops next take an event.
+logic [COUNTERS*32-1:0] preload_flops;
+
+task automatic preload_counters(input longint values[COUNTERS]);
+  @(negedge clk);
+  preload_flops = u_dut.u_regs.count_q;
+  for (int k = 0; k < COUNTERS; k++) preload_flops[32*k+:32] = 32'(values[k]);
+  force u_dut.u_regs.count_q = preload_flops;
+  #1;
+  release u_dut.u_regs.count_q;
+  for (int k = 0; k < COUNTERS; k++) model.count[k] = values[k];
+endtask
+
+task automatic test_saturation();
+  stream_t   st;
+  longint    values[COUNTERS];
+  bit [31:0] value;
+  start();
+  st = stream_default();
+  st.buckets = 30;
+  st.noise   = 12.0;
+  for (int round = 0; round < 2; round++) begin
+    set_enable(1'b0);
+    wait_idle();
+    // a preload below the value held would trip the checker that a counter
+    // never goes down without a clear, so the counters are cleared first
+    for (int k = 0; k < COUNTERS; k++) reg_write(R_COUNT + 12'(4 * k), 32'd0);
+    for (int k = 0; k < COUNTERS; k++) values[k] = 64'hFFFF_FFFF - ((round == 0) ? rnd_range(0, 2) : 64'h40);
+    preload_counters(values);
+    check_counters($sformatf("counters preloaded, round %0d", round));
+    set_enable(1'b1, 1);
+
+    // events of every kind: hits, drops, unused links, format failures, caps
+    reg_write(R_CAND_MAX, 2);
+    st.noise_links = 16;
+    for (int k = 0; k < 3; k++) begin
+      stream(st);
+      for (int kind = 1; kind < MAL_KINDS; kind++) send_malformed(kind, 6);
+      send_heavy();
+      send_heavy();
+    end
+    st.fixed_hits = 128;
+    stream(st);
+    st.fixed_hits = 0;
+    settle($sformatf("counters past the top, round %0d", round));
+    for (int k = 0; k < COUNTERS; k++) begin
+      reg_read(R_COUNT + 12'(4 * k), value);
+      if (model.count[k] > 64'hFFFF_FFFF)
+        check(value == 32'hFFFF_FFFF, $sformatf("counter %0d saturated at 0x%08x", k, value));
+      else $display("saturation: counter %0d stays below the top at 0x%08x", k, value);
+    end
+    set_enable(1'b1, 0);
+  end
+
+  // a clear after saturation counts from zero again
+  for (int k = 0; k < COUNTERS; k++) reg_write(R_COUNT + 12'(4 * k), 32'd0);
+  stream(st);
+  settle("counters cleared after saturation");
+  print_figures("saturation");
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_slot_test(input string name);
@@ -501,6 +567,7 @@ task automatic run_slot_test(input string name);
     "slots_runs":         test_slots_runs();
     "slots_nonadjacent":  test_slots_nonadjacent();
     "geometry":           test_geometry();
+    "saturation":         test_saturation();
     default:              check(1'b0, {"unknown test ", name});
   endcase
 endtask
