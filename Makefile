@@ -168,7 +168,7 @@ TF_BUILDS    := default $(TF_END_BUILDS)
 # Top-level tests of the track finder, run in both simulators
 TF_TESTS     := model smoke regs rate rate_target efficiency efficiency_noise overload format epoch backpressure \
                 enable settings counters reset corners random slots_full slots_discard slots_events slots_disable \
-                slots_reset slots_backpressure slots_runs slots_nonadjacent geometry
+                slots_reset slots_backpressure slots_runs slots_nonadjacent geometry saturation
 
 # Every test runs again from a random start state of the design in Verilator,
 # and these also in the four-state simulator
