@@ -17,7 +17,11 @@ R-27 was found by an induction proof of the readout sequencer.
 
 The plan of the track finder was reviewed in the same way, by a reviewer
 who was given the requirements, the sorter's output format and that plan.
-Its findings are TF-01 to TF-05 in section 3.
+Its findings are TF-01 to TF-05 in section 3. A three-slot build of the
+hit store held its input off 21 % of clocks at the use-case-1 load, so the
+plan moved to four bucket slots per layer and gained an efficiency target
+with noise. That change was reviewed in the same way, and its findings are
+TF-06 to TF-10.
 
 2 Findings
 ==========
@@ -316,7 +320,8 @@ those of ``make tf-test``.
        off about 24 % of the time against the 5 % target.
      - medium
      - An input FIFO of eight beats ahead of the unpacker.
-     - rate (hold-off fraction reported against 5 %)
+     - rate_target (hold-off fraction against 5 %), rate (every packet and
+       counter of the same load against the model)
    * - TF-05
      - A lost trailer makes the receiver skip to the next tlast, which is the
        trailer of the next, well-formed slice, so one error costs two
@@ -324,3 +329,49 @@ those of ``make tf-test``.
      - low
      - A header beat always ends a skip and starts a new slice.
      - format (missing trailer, the following slice's tracks all found)
+   * - TF-06
+     - If the seed scan took step B + 1 only after step B's last candidate,
+       a step would cost its scan records plus its enumerator items, about
+       17 clocks at the use-case-1 load against a 14.4-clock period, and no
+       number of slots would keep up.
+     - high
+     - Steps overlap. The scan takes step B + 1 right after step B's
+       trailer record, so a step costs about the larger of the two.
+     - rate_target (hold-off against 5 %), rate (mean scan records and
+       enumerator items per step, packet span and spacing at the output)
+   * - TF-07
+     - An empty slice, or a step whose seeds find no pair, issues no
+       candidate, so a release after the last candidate never fires. B - 1
+       leaks, and after three such steps the input hangs.
+     - high
+     - B - 1 is released when step B's trailer issues, which every step
+       has.
+     - slots_runs (60 adjacent empty slices, 60 slices whose seeds find no
+       pair, then full ones, twice, every slot free at idle)
+   * - TF-08
+     - After a non-adjacent step stalls under output backpressure, three
+       slices load into the three free slots and commit. A step queue of
+       two loses the third commit.
+     - high
+     - The step queue holds up to three steps, in commit order.
+     - slots_nonadjacent (non-adjacent step held by the output while three
+       slices load and more wait, packets of all in order)
+   * - TF-09
+     - A fourth slot lets a slice enter before its step can start, so its
+       latency includes the wait for earlier steps, and the worst figure of
+       the three-slot build (126 clocks) can pass 128.
+     - medium
+     - A latency budget for every stage and the queue wait is written in
+       the architecture document before the RTL changes.
+     - rate_target (worst latency against 128), rate (worst and mean
+       latency reported)
+   * - TF-10
+     - CAND_MAX 8 loses 5 % of real tracks with noise, and a sample of 525
+       tracks cannot show a loss under 1 %. The rate figures were measured
+       at 8, not at the value that the efficiency needs.
+     - high
+     - Efficiency with noise is a target on at least 3,000 tracks in the
+       acceptance, and every target is measured at the reset register
+       values.
+     - efficiency and efficiency_noise (3,100 buckets each, at least 3,000
+       tracks), rate_target at the reset CAND_MAX
