@@ -339,7 +339,7 @@ tf-pnr-%:
 	@grep -Eo '[0-9]+ cells, [0-9]+ of them registers' $(TF_PNR_DIR)/$*/synth/synth.log | tail -1
 	rm -rf $(TF_PNR_DIR)/$*/flow
 	$(call pnr_run,$(TF_PNR_DIR)/$*/flow,$(TF_PNR_DIR)/$*/synth/$*.v,$(TF_PNR_DIR)/$*/flow.log,syn/tf/pnr/config.mk,AHS_TOP=$*) \
-	  || (tail -40 $(TF_PNR_DIR)/$*/flow.log; exit 1)
+	  || (tail -40 $(abspath $(TF_PNR_DIR)/$*/flow.log); exit 1)
 	python3 syn/pnr/check_layout.py $(TF_PNR_DIR)/$*/flow/reports/asap7/$*/base $(call tf_pnr_final,$*) clk
 
 tf-equiv: $(addprefix tf-equiv-,$(TF_PNR_NAMES))
