@@ -1,0 +1,143 @@
+// ============================================================================
+// ahs_tf_flow_chk.sv : credit, step order and progress assertions
+// ============================================================================
+// The properties of the output proofs, on the whole block. Nets of the
+// enumerator, the fit and the output unit are reached from the top.
+/* verilator lint_off SYNCASYNCNET */
+module ahs_tf_flow_chk #(
+    parameter OUT_DEPTH = 64
+) (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire [$clog2(OUT_DEPTH):0] credit,
+    input wire                       fire,
+    input wire                       fire_header,
+    input wire                       fire_trailer,
+    input wire [               29:0] header_seq,
+    input wire                       record_waiting,
+    input wire                       e1_valid,
+    input wire                       fi_valid,
+    input wire [               23:1] fit_stages,
+    input wire                       fo_valid,
+    input wire                       fit_credit,
+    input wire [$clog2(OUT_DEPTH):0] fifo_level,
+    input wire                       out_credit,
+    input wire                       m_axis_tvalid,
+    input wire                       m_axis_tready,
+    input wire [               29:0] beat_seq,
+    input wire                       beat_header,
+    input wire                       beat_trailer
+);
+
+    // A trailer marker meets at most the fit, the FIFO and the output
+    // register ahead of it, each clock of ready moving it one place.
+    localparam LIMIT = 28 + OUT_DEPTH;
+
+    // ------------------------------------------------------------------------
+    // Items between issue and credit return
+    // ------------------------------------------------------------------------
+    logic [7:0] in_flight;
+    integer     stage;
+
+    always_comb begin
+        in_flight = 8'(e1_valid) + 8'(fi_valid) + 8'(fo_valid) + 8'(fit_credit) + 8'(fifo_level)
+            + 8'(m_axis_tvalid) + 8'(out_credit);
+        for (stage = 1; stage <= 23; stage = stage + 1) begin
+            in_flight = in_flight + 8'(fit_stages[stage]);
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Step numbers of the headers issued, and trailers in flight
+    // ------------------------------------------------------------------------
+    logic [29:0] header_queue [$];
+    logic [31:0] trailer_queue[$];
+    logic [31:0] ready_clocks;
+    logic [ 4:0] record_fires;
+    logic        order_ok;
+
+    wire beat_fire = m_axis_tvalid && m_axis_tready;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            header_queue.delete();
+            trailer_queue.delete();
+            ready_clocks <= '0;
+            record_fires <= '0;
+            order_ok     <= 1'b1;
+        end else begin
+            if (m_axis_tready) begin
+                ready_clocks <= ready_clocks + 32'd1;
+            end
+            if (fire_header) begin
+                header_queue.push_back(header_seq);
+            end
+            if (fire_trailer) begin
+                trailer_queue.push_back(ready_clocks);
+            end
+            if (beat_fire && beat_header) begin
+                order_ok <= (header_queue.size() != 0) && (header_queue[0] == beat_seq);
+                if (header_queue.size() != 0) begin
+                    void'(header_queue.pop_front());
+                end
+            end else begin
+                order_ok <= 1'b1;
+            end
+            if (beat_fire && beat_trailer && (trailer_queue.size() != 0)) begin
+                void'(trailer_queue.pop_front());
+            end
+            if (!record_waiting) begin
+                record_fires <= '0;
+            end else if (fire) begin
+                record_fires <= record_fires + 5'd1;
+            end
+        end
+    end
+
+    wire trailer_late = (trailer_queue.size() != 0) && (ready_clocks - trailer_queue[0] > LIMIT);
+
+    // ------------------------------------------------------------------------
+    // Assertions
+    // ------------------------------------------------------------------------
+    a_credit_balance :
+    assert property (@(posedge clk) disable iff (!rst_n) 9'(credit) + 9'(in_flight) == 9'(OUT_DEPTH))
+    else $error("credits and items in flight do not add up to OUT_DEPTH");
+
+    a_step_order :
+    assert property (@(posedge clk) disable iff (!rst_n) order_ok)
+    else $error("packet header out of step order");
+
+    a_record_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) record_fires <= 5'd15)
+    else $error("seed record waited for more than 15 items");
+
+    a_trailer_progress :
+    assert property (@(posedge clk) disable iff (!rst_n) !trailer_late)
+    else $error("trailer marker not sent within its bound of ready clocks");
+
+endmodule
+
+bind ahs_tf_top ahs_tf_flow_chk #(
+    .OUT_DEPTH(OUT_DEPTH)
+) u_flow_chk (
+    .clk           (clk),
+    .rst_n         (u_pair_enum.rst_n),
+    .credit        (u_pair_enum.credit_q),
+    .fire          (u_pair_enum.fire),
+    .fire_header   (u_pair_enum.fire_header),
+    .fire_trailer  (u_pair_enum.sd_valid),
+    .header_seq    (u_pair_enum.rec_seq),
+    .record_waiting(u_pair_enum.sr_valid && !u_pair_enum.sr_pop),
+    .e1_valid      (u_pair_enum.e1_valid_q),
+    .fi_valid      (u_pair_enum.fi_valid),
+    .fit_stages    (u_fit.stage_valid),
+    .fo_valid      (u_fit.fo_valid),
+    .fit_credit    (u_fit.fit_credit),
+    .fifo_level    (u_track_out.fifo_level),
+    .out_credit    (u_track_out.out_credit),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .beat_seq      (m_axis_tdata[125:96]),
+    .beat_header   (m_axis_tuser == 2'd1),
+    .beat_trailer  (m_axis_tuser == 2'd2)
+);
