@@ -403,7 +403,7 @@ COVERAGE_RUNS  = $(foreach test,$(TESTS),$(test):$(VERILATED_TOP) $(test).rand:$
                  $(foreach unit,$(UNITS),$(call unit_run,$(subst :, ,$(unit))))
 unit_run       = unit.$(word 1,$(1)):$(BUILD)/unit/$(word 1,$(1))/V$(word 3,$(1))
 
-coverage:
+coverage: tf-coverage
 	@status=0; data=(); \
 	for run in $(COVERAGE_RUNS); do \
 	  IFS=: read -r name binary <<< "$$run"; file=$(COVERAGE_DIR)/$$name.dat; \
@@ -417,6 +417,28 @@ coverage:
 	echo "coverage: merged $${#data[@]} runs"; \
 	python3 dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.tsv \
 	  --out $(COVERAGE_DIR) --runs "$${data[@]}"
+
+# The track finder's figure counts rtl/tf alone, from the Verilator runs of
+# make tf-test, with its own exclusions.
+TF_COVERAGE_DIR  = $(TF_SIM)/coverage
+TF_COVERAGE_RUNS = $(foreach test,$(TF_TESTS),$(test):$(TF_VERILATED) $(test).rand:$(TF_VERILATED)) \
+                   unit.fit:$(TF_UNIT_BIN)
+
+.PHONY: tf-coverage
+tf-coverage:
+	@status=0; data=(); \
+	for run in $(TF_COVERAGE_RUNS); do \
+	  IFS=: read -r name binary <<< "$$run"; file=$(TF_COVERAGE_DIR)/$$name.dat; \
+	  if [ -s $$file ] && [ $$file -nt $$binary ]; then data+=($$file); \
+	  elif [[ " $(TF_KNOWN_FAIL) " == *" $${name%.rand} "* || " $(TF_KNOWN_FAIL) " == *" $${name%.rand}:verilator "* ]]; then \
+	    echo "coverage: no data from known issue $$name"; \
+	  else echo "coverage: no current data from run $$name ($$file); run make tf-test first"; status=1; fi; \
+	done; [ $$status -eq 0 ] || exit 1; \
+	verilator_coverage --write $(TF_COVERAGE_DIR)/merged.dat "$${data[@]}" > $(TF_COVERAGE_DIR)/merge.log 2>&1 \
+	  || { cat $(TF_COVERAGE_DIR)/merge.log; exit 1; }; \
+	echo "coverage: track finder, merged $${#data[@]} runs"; \
+	python3 dv/coverage/report.py $(TF_COVERAGE_DIR)/merged.dat --rtl rtl/tf --label "track finder" \
+	  --exclusions dv/coverage/tf_exclusions.tsv --out $(TF_COVERAGE_DIR)/report --runs "$${data[@]}"
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate test bugs in copies of rtl/, table in dv/mutants

@@ -73,10 +73,23 @@ def locate(root, file, anchor, point):
     return None
 
 
+def function_lines(root, file, line):
+    """Lines from `line` to the next endfunction."""
+    with open(os.path.join(root, file), encoding="utf-8") as handle:
+        text = [row.strip() for row in handle]
+    for end in range(line - 1, len(text)):
+        if text[end] == "endfunction":
+            return set(range(line, end + 2))
+    return set()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data")
     parser.add_argument("--root", default=".")
+    parser.add_argument("--rtl", default="rtl",
+                        help="folder of the RTL files counted; its subfolders are not")
+    parser.add_argument("--label", default="", help="name of the block in the closing lines")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--out", required=True)
@@ -101,8 +114,13 @@ def main():
             exclusion_report.append(f"cover {anchor}: {reason}")
             continue
         line = locate(args.root, file, anchor, point)
-        matched = [p for p in points
-                   if p[0] == file and p[1] == line and p[3] != "user" and arm in ("*", p[4])]
+        if arm == "function" and line is not None:
+            # Constant functions run only at elaboration
+            lines = function_lines(args.root, file, line)
+            matched = [p for p in points if p[0] == file and p[1] in lines and p[3] != "user"]
+        else:
+            matched = [p for p in points
+                       if p[0] == file and p[1] == line and p[3] != "user" and arm in ("*", p[4])]
         if line is None or not matched:
             failures.append(f"exclusion on line {number} of {args.exclusions} matches no point")
             continue
@@ -117,7 +135,7 @@ def main():
     missed = []
     for ident, count in points.items():
         file, line, _, kind, comment = ident
-        if not file.startswith("rtl/") or file.startswith("rtl/sva/") or kind == "user":
+        if os.path.dirname(file) != args.rtl.rstrip("/") or kind == "user":
             continue
         if ident in excluded:
             continue
@@ -198,10 +216,11 @@ def main():
     with open(os.path.join(args.out, "missed.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(sorted(missed, key=lambda m: (m.split(":")[0], int(m.split(":")[1].split()[0])))) + "\n")
     print("\n".join(out))
-    print(f"coverage: lines {line_total:.1f} %, branches {branch_total:.1f} %, "
+    label = f"{args.label} " if args.label else ""
+    print(f"coverage: {label}lines {line_total:.1f} %, branches {branch_total:.1f} %, "
           f"{sum(1 for c in covers.values() if c)} of {len(covers)} cover points hit")
     for failure in failures:
-        print(f"coverage: FAIL {failure}")
+        print(f"coverage: {label}FAIL {failure}")
     return 1 if failures else 0
 
 
