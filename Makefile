@@ -50,26 +50,36 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-
                  --coverage-line --coverage-user
 COVERAGE_DIR = $(BUILD)/coverage
 
-.PHONY: all lint params-of test test-unit test-top test-random test-ends test-header coverage elab synth pnr equiv gates mutants mutant-test clean
+# Every build and every check run is a make target of its own, so that make
+# -j shares the cores among all of them. A build in a target name is written
+# LINKS-4 or LINKS-2+BANKS-2, because make reads '=' there as an assignment.
+tag         = $(subst =,-,$(subst $(comma),+,$(1)))
+untag       = $(subst -,=,$(subst +,$(comma),$(1)))
+verdict     = bash dv/regress.sh verdict
+summary     = bash dv/regress.sh summary
+
+.PHONY: all lint lint-format params-of test test-builds test-unit test-top test-random test-ends test-header coverage elab synth pnr equiv gates mutants mutant-test clean
 
 all: lint test elab
 
 # ----------------------------------------------------------------------------
 # Lint: every shipped build
 # ----------------------------------------------------------------------------
-lint: tf-lint
-	@for build in $(BUILDS); do \
-	  echo "lint: $$build"; \
-	  verilator --lint-only -Wall $(WAIVERS) -f $(RTL_F) $(MACRO_PORTS) --top-module $(TOP) \
-	    $$(make -s --no-print-directory params-of BUILD_NAME=$$build) || exit 1; \
+lint: $(foreach build,$(BUILDS),lint-$(call tag,$(build))) lint-format tf-lint
+
+lint-%:
+	@mkdir -p $(BUILD)/lint; log=$(BUILD)/lint/$*.log; \
+	{ verilator --lint-only -Wall $(WAIVERS) -f $(RTL_F) $(MACRO_PORTS) --top-module $(TOP) \
+	    $(call params,$(call untag,$*)) && \
 	  slang -Irtl/include $(filter-out +incdir%,$(shell cat $(RTL_F))) $(MACRO_PORTS) \
-	    --top $(TOP) -Werror=default -q $$(make -s --no-print-directory params-of BUILD_NAME=$$build) || exit 1; \
-	done
+	    --top $(TOP) -Werror=default -q $(call params,$(call untag,$*)); } > $$log 2>&1 \
+	  && echo "PASS lint $(call untag,$*)" || { cat $$log; echo "FAIL lint $(call untag,$*) ($$log)"; exit 1; }
+
+lint-format:
 	@for file in $(filter-out +incdir%,$(shell cat $(RTL_F))); do \
 	  verible-verilog-format --indentation_spaces=4 --inplace=false $$file | diff -q $$file - > /dev/null \
-	    || { echo "lint: $$file is not in the Verible format"; exit 1; }; \
-	done
-	@echo "lint: passed"
+	    || { echo "FAIL lint format: $$file is not in the Verible format"; exit 1; }; \
+	done; echo "PASS lint format"
 
 params-of:
 	@echo $(call params,$(BUILD_NAME))
@@ -77,19 +87,43 @@ params-of:
 # ----------------------------------------------------------------------------
 # Elaboration check: no latch, loop, undriven or multiply driven net
 # ----------------------------------------------------------------------------
-elab: tf-elab
-	@mkdir -p $(BUILD)/elab
-	@for build in $(BUILDS); do \
-	  log=$(BUILD)/elab/$$(tr ',=' '__' <<< $$build).log; \
-	  $(call elab_run,$(TOP),$(RTL_F) $$(make -s --no-print-directory params-of BUILD_NAME=$$build),$$log) \
-	    && echo "elab: $$build" || { cat $$log; exit 1; }; \
-	done
-	@echo "elab: passed"
+elab: $(foreach build,$(BUILDS),elab-$(call tag,$(build))) tf-elab
+
+elab-%:
+	@mkdir -p $(BUILD)/elab; log=$(BUILD)/elab/$*.log; \
+	$(call elab_run,$(TOP),$(RTL_F) $(call params,$(call untag,$*)),$$log) \
+	  && echo "PASS elab $(call untag,$*)" || { cat $$log; echo "FAIL elab $(call untag,$*) ($$log)"; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: test-header test-unit test-top test-random test-ends tf-test chain-test
+test: test-builds test-header test-unit test-top test-random test-ends tf-test chain-test
+
+# Runs of one testbench in both simulators and from a random start state:
+# $(call run_rules,LOGS,BINARY,FILELIST,TOP,DUT,COVERAGE,KNOWN_FAIL)
+define run_rules
+$(1)/%.verilator.log: $(2) FORCE
+	@mkdir -p $$(@D) $(6); rm -f $(6)/$$*.dat
+	@$(2) +TEST=$$* +SEED=$$(SEED) +verilator+coverage+file+$(6)/$$*.dat > $$@ 2>&1; \
+	  $$(verdict) "$$* verilator" $$@ $$$$? "$(7)"
+
+$(1)/%.verilator.rand.log: $(2) FORCE
+	@mkdir -p $$(@D) $(6); rm -f $(6)/$$*.rand.dat
+	@$(2) +verilator+rand+reset+2 +verilator+seed+$$(SEED) +TEST=$$* +SEED=$$(SEED) \
+	  +verilator+coverage+file+$(6)/$$*.rand.dat > $$@ 2>&1; $$(verdict) "$$* verilator.rand" $$@ $$$$? "$(7)"
+
+$(1)/%.sim.log: $(3) FORCE
+	@mkdir -p $$(@D)
+	@$$(call sim_cmd,$(3),$(4)) $$(SEED) +TEST=$$* +SEED=$$(SEED) > $$@ 2>&1; $$(verdict) "$$* sim" $$@ $$$$? "$(7)"
+
+$(1)/%.sim.rand.log: $(3) FORCE
+	@mkdir -p $$(@D)
+	@$$(call sim_cmd_random,$(3),$(4),$(5),$$(SEED)) $$(SEED) +TEST=$$* +SEED=$$(SEED) > $$@ 2>&1; \
+	  $$(verdict) "$$* sim.rand" $$@ $$$$? "$(7)"
+endef
+
+.PHONY: FORCE
+FORCE:
 
 $(BUILD)/sim/all.f: $(RTL_F) $(TB_F) $(SVA)
 	@mkdir -p $(@D)
@@ -97,37 +131,35 @@ $(BUILD)/sim/all.f: $(RTL_F) $(TB_F) $(SVA)
 
 $(BUILD)/sim/verilator/Vtb_top: $(BUILD)/sim/all.f $(shell cat $(RTL_F) $(TB_F) | grep -v '^+') $(SVA) \
                               $(MACRO_MODEL) $(wildcard dv/tests/*.svh)
-	$(VERILATOR_SIM) -f $(BUILD)/sim/all.f --top-module tb_top --Mdir $(BUILD)/sim/verilator \
-	    -o Vtb_top > $(BUILD)/sim/verilator.build.log 2>&1 || (tail -40 $(BUILD)/sim/verilator.build.log; exit 1)
+	$(VERILATOR_SIM) -f $(BUILD)/sim/all.f --top-module tb_top --Mdir $(BUILD)/sim/verilator -o Vtb_top \
+	    > $(BUILD)/sim/verilator.build.log 2>&1 || { tail -40 $(BUILD)/sim/verilator.build.log; echo "FAIL build $@"; exit 1; }
 
-test-top: $(BUILD)/sim/all.f $(BUILD)/sim/verilator/Vtb_top
-	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(KNOWN_FAIL)" COVERAGE_DIR=$(COVERAGE_DIR) \
-	  SIM_CMD="$(call sim_cmd,$(BUILD)/sim/all.f,tb_top)" \
-	  VERILATED=$(BUILD)/sim/verilator/Vtb_top bash dv/regress.sh $(TESTS)
+TOP_LOGS    = $(BUILD)/sim/logs
+TOP_RUNS    = $(foreach test,$(TESTS),$(TOP_LOGS)/$(test).verilator.log $(TOP_LOGS)/$(test).sim.log)
+RANDOM_RUNS = $(foreach test,$(TESTS),$(TOP_LOGS)/$(test).verilator.rand.log) \
+              $(foreach test,$(RANDOM_TESTS),$(TOP_LOGS)/$(test).sim.rand.log)
+
+$(eval $(call run_rules,$(TOP_LOGS),$(BUILD)/sim/verilator/Vtb_top,$(BUILD)/sim/all.f,tb_top,$(TOP),$(COVERAGE_DIR),$(KNOWN_FAIL)))
+
+test-top: $(TOP_RUNS)
+	@$(summary) test-top $(addsuffix .verdict,$^)
+
+test-random: $(RANDOM_RUNS)
+	@$(summary) test-random $(addsuffix .verdict,$^)
 
 UNITS := cdc:dv/unit/cdc/tb_cdc.f:tb_cdc store:dv/unit/store/store.f:tb_store
 
-test-random: $(BUILD)/sim/all.f $(BUILD)/sim/verilator/Vtb_top
-	@export BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(KNOWN_FAIL)" TAG=.rand \
-	  COVERAGE_DIR=$(COVERAGE_DIR) \
-	  SIM_CMD="$(call sim_cmd_random,$(BUILD)/sim/all.f,tb_top,ahs_top,$(SEED))" \
-	  VERILATED=$(BUILD)/sim/verilator/Vtb_top \
-	  VERILATED_ARGS="+verilator+rand+reset+2 +verilator+seed+$(SEED)"; \
-	SIMS=verilator bash dv/regress.sh $(TESTS); status=$$?; \
-	SIMS=sim bash dv/regress.sh $(RANDOM_TESTS) && exit $$status
-
 # Use case 1 and the corner cases at every end build, in the four-state simulator
 END_TESTS := uc1 corners
+END_RUNS   = $(foreach build,$(END_BUILDS),$(foreach test,$(END_TESTS),$(BUILD)/ends/$(test).$(call tag,$(build)).log))
 
-test-ends: $(BUILD)/sim/all.f
-	@mkdir -p $(BUILD)/ends; status=0; \
-	for build in $(END_BUILDS); do for test in $(END_TESTS); do \
-	  log=$(BUILD)/ends/$$test.$$build.log; \
-	  $(call sim_run,$(BUILD)/sim/all.f,tb_top,$(SEED),-G$$build +TEST=$$test +SEED=$(SEED),$$log); \
-	  if grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS $$test $$build"; \
-	  elif [[ " $(KNOWN_FAIL) " == *" $$test:$$build "* ]]; then echo "known issue: $$test $$build"; \
-	  else echo "FAIL $$test $$build ($$log)"; status=1; fi; \
-	done; done; exit $$status
+$(BUILD)/ends/%.log: $(BUILD)/sim/all.f FORCE
+	@mkdir -p $(@D)
+	@$(call sim_run,$(BUILD)/sim/all.f,tb_top,$(SEED),-G$(call untag,$(subst .,,$(suffix $*))) +TEST=$(basename $*) +SEED=$(SEED),$@); \
+	  $(verdict) "$(basename $*) $(call untag,$(subst .,,$(suffix $*))) sim" $@ $$? "$(KNOWN_FAIL)"
+
+test-ends: $(END_RUNS)
+	@$(summary) test-ends $(addsuffix .verdict,$^)
 
 # Register header against the offsets that the testbench uses
 test-header:
@@ -139,21 +171,31 @@ test-header:
 	diff $(BUILD)/header/c.txt $(BUILD)/header/sv.txt
 	@echo "header: $$(wc -l < $(BUILD)/header/c.txt) values agree"
 
-test-unit:
-	@mkdir -p $(BUILD)/unit
-	@status=0; for unit in $(UNITS); do \
-	  IFS=: read -r name list top <<< "$$unit"; \
-	  log=$(BUILD)/unit/$$name.sim.log; \
-	  $(call sim_run,$$list,$$top,$(SEED),,$$log); \
-	  if grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS $$name sim"; \
-	  else echo "FAIL $$name sim ($$log)"; status=1; fi; \
-	  log=$(BUILD)/unit/$$name.verilator.log; \
-	  mkdir -p $(COVERAGE_DIR); rm -f $(COVERAGE_DIR)/unit.$$name.dat; \
-	  $(VERILATOR_SIM) -f $$list --top-module $$top --Mdir $(BUILD)/unit/$$name -o V$$top > $$log 2>&1 && \
-	    $(BUILD)/unit/$$name/V$$top +SEED=$(SEED) +verilator+coverage+file+$(COVERAGE_DIR)/unit.$$name.dat >> $$log 2>&1; \
-	  if grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS $$name verilator"; \
-	  else echo "FAIL $$name verilator ($$log)"; status=1; fi; \
-	done; exit $$status
+# Unit testbenches: $(call unit_rules,NAME,FILELIST,TOP)
+define unit_rules
+$(BUILD)/unit/$(1)/V$(3): $(2) $$(shell grep -v '^+' $(2))
+	@mkdir -p $$(@D)
+	@$$(VERILATOR_SIM) -f $(2) --top-module $(3) --Mdir $$(@D) -o $$(@F) > $$(@D).build.log 2>&1 \
+	  || { tail -40 $$(@D).build.log; echo "FAIL build $$@"; exit 1; }
+
+$(BUILD)/unit/$(1).verilator.log: $(BUILD)/unit/$(1)/V$(3) FORCE
+	@mkdir -p $$(COVERAGE_DIR); rm -f $$(COVERAGE_DIR)/unit.$(1).dat
+	@$$< +SEED=$$(SEED) +verilator+coverage+file+$$(COVERAGE_DIR)/unit.$(1).dat > $$@ 2>&1; \
+	  $$(verdict) "$(1) verilator" $$@ $$$$?
+
+$(BUILD)/unit/$(1).sim.log: FORCE
+	@mkdir -p $$(@D)
+	@$$(call sim_run,$(2),$(3),$$(SEED),,$$@); $$(verdict) "$(1) sim" $$@ $$$$?
+endef
+
+unit_field = $(word $(2),$(subst :, ,$(1)))
+$(foreach unit,$(UNITS),$(eval $(call unit_rules,$(call unit_field,$(unit),1),$(call unit_field,$(unit),2),$(call unit_field,$(unit),3))))
+UNIT_RUNS  = $(foreach unit,$(UNITS),$(BUILD)/unit/$(call unit_field,$(unit),1).sim.log \
+                                     $(BUILD)/unit/$(call unit_field,$(unit),1).verilator.log)
+UNIT_BINS  = $(foreach unit,$(UNITS),$(BUILD)/unit/$(call unit_field,$(unit),1)/V$(call unit_field,$(unit),3))
+
+test-unit: $(UNIT_RUNS)
+	@$(summary) test-unit $(addsuffix .verdict,$^)
 
 # ----------------------------------------------------------------------------
 # Track finder (ahs_tf_top): lint, elaboration and tests
@@ -191,30 +233,29 @@ TF_VERILATED = $(TF_SIM)/verilator/Vtb_tf_top
 TF_END_DIR   = $(TF_SIM)/ends
 TF_END_BINS  = $(foreach build,$(TF_END_BUILDS),$(TF_END_DIR)/$(subst =,-,$(build))/Vtb_tf_top)
 
-.PHONY: tf-lint tf-elab tf-test tf-test-top tf-test-random tf-test-ends tf-test-unit
+.PHONY: tf-lint tf-lint-format tf-elab tf-test tf-test-top tf-test-random tf-test-ends tf-test-unit
 
-tf-lint:
-	@for build in $(TF_BUILDS); do \
-	  echo "lint: tf $$build"; \
-	  verilator --lint-only -Wall $(WAIVERS) -f $(TF_RTL_F) --top-module $(TF_TOP) \
-	    $$(make -s --no-print-directory params-of BUILD_NAME=$$build) || exit 1; \
+tf-lint: $(foreach build,$(TF_BUILDS),tf-lint-$(call tag,$(build))) tf-lint-format
+
+tf-lint-%:
+	@mkdir -p $(BUILD)/lint; log=$(BUILD)/lint/tf_$*.log; \
+	{ verilator --lint-only -Wall $(WAIVERS) -f $(TF_RTL_F) --top-module $(TF_TOP) $(call params,$(call untag,$*)) && \
 	  slang $(filter-out +incdir%,$(shell cat $(TF_RTL_F))) -Irtl/tf/include \
-	    --top $(TF_TOP) -Werror=default -q $$(make -s --no-print-directory params-of BUILD_NAME=$$build) || exit 1; \
-	done
+	    --top $(TF_TOP) -Werror=default -q $(call params,$(call untag,$*)); } > $$log 2>&1 \
+	  && echo "PASS lint tf $(call untag,$*)" || { cat $$log; echo "FAIL lint tf $(call untag,$*) ($$log)"; exit 1; }
+
+tf-lint-format:
 	@for file in $(filter-out +incdir%,$(shell cat $(TF_RTL_F))); do \
 	  verible-verilog-format --indentation_spaces=4 --inplace=false $$file | diff -q $$file - > /dev/null \
-	    || { echo "lint: $$file is not in the Verible format"; exit 1; }; \
-	done
-	@echo "lint: tf passed"
+	    || { echo "FAIL lint tf format: $$file is not in the Verible format"; exit 1; }; \
+	done; echo "PASS lint tf format"
 
-tf-elab:
-	@mkdir -p $(BUILD)/elab
-	@for build in $(TF_BUILDS); do \
-	  log=$(BUILD)/elab/tf_$$(tr ',=' '__' <<< $$build).log; \
-	  $(call elab_run,$(TF_TOP),$(TF_RTL_F) $$(make -s --no-print-directory params-of BUILD_NAME=$$build),$$log) \
-	    && echo "elab: tf $$build" || { cat $$log; exit 1; }; \
-	done
-	@echo "elab: tf passed"
+tf-elab: $(foreach build,$(TF_BUILDS),tf-elab-$(call tag,$(build)))
+
+tf-elab-%:
+	@mkdir -p $(BUILD)/elab; log=$(BUILD)/elab/tf_$*.log; \
+	$(call elab_run,$(TF_TOP),$(TF_RTL_F) $(call params,$(call untag,$*)),$$log) \
+	  && echo "PASS elab tf $(call untag,$*)" || { cat $$log; echo "FAIL elab tf $(call untag,$*) ($$log)"; exit 1; }
 
 $(TF_SIM)/all.f: $(TF_RTL_F) $(TF_TB_F) $(TF_SVA)
 	@mkdir -p $(@D)
@@ -222,45 +263,47 @@ $(TF_SIM)/all.f: $(TF_RTL_F) $(TF_TB_F) $(TF_SVA)
 
 $(TF_VERILATED): $(TF_SIM)/all.f $(TF_SOURCES)
 	$(VERILATOR_SIM) -f $(TF_SIM)/all.f --top-module tb_tf_top --Mdir $(@D) -o $(@F) \
-	    > $(TF_SIM)/verilator.build.log 2>&1 || (tail -40 $(TF_SIM)/verilator.build.log; exit 1)
+	    > $(TF_SIM)/verilator.build.log 2>&1 || { tail -40 $(TF_SIM)/verilator.build.log; echo "FAIL build $@"; exit 1; }
 
 # One Verilator binary per end build, in a folder named after the build
 $(TF_END_DIR)/%/Vtb_tf_top: $(TF_SIM)/all.f $(TF_SOURCES)
 	@mkdir -p $(@D)
 	$(VERILATOR_SIM) -f $(TF_SIM)/all.f -G$(subst -,=,$*) --top-module tb_tf_top --Mdir $(@D) -o $(@F) \
-	    > $(@D).build.log 2>&1 || (tail -40 $(@D).build.log; exit 1)
+	    > $(@D).build.log 2>&1 || { tail -40 $(@D).build.log; echo "FAIL build $@"; exit 1; }
 
 tf-test: tf-test-top tf-test-random tf-test-ends tf-test-unit
 
-tf-test-top: $(TF_SIM)/all.f $(TF_VERILATED)
-	@BUILD=$(TF_SIM) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(TF_KNOWN_FAIL)" COVERAGE_DIR=$(TF_SIM)/coverage \
-	  SIM_CMD="$(call sim_cmd,$(TF_SIM)/all.f,tb_tf_top)" \
-	  VERILATED=$(TF_VERILATED) bash dv/regress.sh $(TF_TESTS)
+TF_LOGS        = $(TF_SIM)/sim/logs
+TF_TOP_RUNS    = $(foreach test,$(TF_TESTS),$(TF_LOGS)/$(test).verilator.log $(TF_LOGS)/$(test).sim.log)
+TF_RANDOM_RUNS = $(foreach test,$(TF_TESTS),$(TF_LOGS)/$(test).verilator.rand.log) \
+                 $(foreach test,$(TF_RANDOM_TESTS),$(TF_LOGS)/$(test).sim.rand.log)
 
-tf-test-random: $(TF_SIM)/all.f $(TF_VERILATED)
-	@export BUILD=$(TF_SIM) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(TF_KNOWN_FAIL)" TAG=.rand \
-	  COVERAGE_DIR=$(TF_SIM)/coverage \
-	  SIM_CMD="$(call sim_cmd_random,$(TF_SIM)/all.f,tb_tf_top,$(TF_TOP),$(SEED))" \
-	  VERILATED=$(TF_VERILATED) \
-	  VERILATED_ARGS="+verilator+rand+reset+2 +verilator+seed+$(SEED)"; \
-	SIMS=verilator bash dv/regress.sh $(TF_TESTS); status=$$?; \
-	SIMS=sim bash dv/regress.sh $(TF_RANDOM_TESTS) && exit $$status
+$(eval $(call run_rules,$(TF_LOGS),$(TF_VERILATED),$(TF_SIM)/all.f,tb_tf_top,$(TF_TOP),$(TF_SIM)/coverage,$(TF_KNOWN_FAIL)))
 
-tf-test-ends: $(TF_SIM)/all.f $(TF_END_BINS)
-	@status=0; passed=0; failed=0; \
-	for build in $(TF_END_BUILDS); do for test in $(TF_END_TESTS); do for sim in sim verilator; do \
-	  log=$(TF_END_DIR)/$$test.$$build.$$sim.log; \
-	  if [ $$sim = sim ]; then \
-	    $(call sim_run,$(TF_SIM)/all.f,tb_tf_top,$(SEED),-G$$build +TEST=$$test +SEED=$(SEED),$$log); \
-	  else \
-	    $(TF_END_DIR)/$${build/=/-}/Vtb_tf_top +TEST=$$test +SEED=$(SEED) > $$log 2>&1; \
-	  fi; run=$$?; \
-	  if [ $$run -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' $$log; then \
-	    echo "PASS $$test $$build $$sim"; passed=$$((passed + 1)); \
-	  elif [[ " $(TF_KNOWN_FAIL) " == *" $$test:$$build "* ]]; then echo "known issue: $$test $$build $$sim"; \
-	  else echo "FAIL $$test $$build $$sim (exit $$run, $$log)"; failed=$$((failed + 1)); status=1; fi; \
-	done; done; done; \
-	echo "$$passed passed, $$failed failed"; exit $$status
+tf-test-top: $(TF_TOP_RUNS)
+	@$(summary) tf-test-top $(addsuffix .verdict,$^)
+
+tf-test-random: $(TF_RANDOM_RUNS)
+	@$(summary) tf-test-random $(addsuffix .verdict,$^)
+
+# End-build runs in both simulators: $(call tf_end_rules,BUILD_TAG)
+define tf_end_rules
+$(TF_END_DIR)/%.$(1).verilator.log: $(TF_END_DIR)/$(1)/Vtb_tf_top FORCE
+	@$$< +TEST=$$* +SEED=$$(SEED) +verilator+coverage+file+$$(basename $$@).dat > $$@ 2>&1; \
+	  $$(verdict) "$$* $(call untag,$(1)) verilator" $$@ $$$$? "$$(TF_KNOWN_FAIL)"
+
+$(TF_END_DIR)/%.$(1).sim.log: $(TF_SIM)/all.f FORCE
+	@mkdir -p $$(@D)
+	@$$(call sim_run,$(TF_SIM)/all.f,tb_tf_top,$$(SEED),-G$(call untag,$(1)) +TEST=$$* +SEED=$$(SEED),$$@); \
+	  $$(verdict) "$$* $(call untag,$(1)) sim" $$@ $$$$? "$$(TF_KNOWN_FAIL)"
+endef
+
+$(foreach build,$(TF_END_BUILDS),$(eval $(call tf_end_rules,$(call tag,$(build)))))
+TF_END_RUNS = $(foreach build,$(TF_END_BUILDS),$(foreach test,$(TF_END_TESTS),$(foreach sim,sim verilator,\
+                $(TF_END_DIR)/$(test).$(call tag,$(build)).$(sim).log)))
+
+tf-test-ends: $(TF_END_RUNS)
+	@$(summary) tf-test-ends $(addsuffix .verdict,$^)
 
 # Unit testbench of the fit, in both simulators; a failure listed in
 # TF_KNOWN_FAIL as fit or fit:simulator is reported and not counted
@@ -271,26 +314,26 @@ TF_UNIT_BIN  = $(TF_UNIT_DIR)/fit/Vtb_tf_fit
 $(TF_UNIT_BIN): $(TF_UNIT_F) $(shell grep -v '^+' $(TF_UNIT_F))
 	@mkdir -p $(@D)
 	$(VERILATOR_SIM) -f $(TF_UNIT_F) --top-module tb_tf_fit --Mdir $(@D) -o $(@F) \
-	    > $(@D).build.log 2>&1 || (tail -40 $(@D).build.log; exit 1)
+	    > $(@D).build.log 2>&1 || { tail -40 $(@D).build.log; echo "FAIL build $@"; exit 1; }
 
 # The full candidate count runs in the four-state simulator. Verilator runs a
 # tenth of it, with the counter saturation left to the other run, because the
 # whole set takes about nine minutes there.
-tf-test-unit: $(TF_UNIT_BIN)
-	@mkdir -p $(TF_SIM)/coverage; status=0; \
-	for sim in sim verilator; do \
-	  log=$(TF_UNIT_DIR)/fit.$$sim.log; \
-	  if [ $$sim = sim ]; then \
-	    $(call sim_run,$(TF_UNIT_F),tb_tf_fit,$(SEED),+SEED=$(SEED),$$log); \
-	  else \
-	    $(TF_UNIT_BIN) +SEED=$(SEED) +CANDS=20000 +SAT_REJECTS=2000 \
-	      +verilator+coverage+file+$(TF_SIM)/coverage/unit.fit.dat > $$log 2>&1; \
-	  fi; run=$$?; \
-	  if [ $$run -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' $$log; then echo "PASS fit $$sim"; \
-	  elif [[ " $(TF_KNOWN_FAIL) " == *" fit "* || " $(TF_KNOWN_FAIL) " == *" fit:$$sim "* ]]; then \
-	    echo "known issue: fit $$sim"; \
-	  else echo "FAIL fit $$sim (exit $$run, $$log)"; status=1; fi; \
-	done; exit $$status
+$(TF_UNIT_DIR)/fit.sim.log: FORCE
+	@mkdir -p $(@D)
+	@$(call sim_run,$(TF_UNIT_F),tb_tf_fit,$(SEED),+SEED=$(SEED),$@); $(verdict) "fit sim" $@ $$? "$(TF_KNOWN_FAIL)"
+
+$(TF_UNIT_DIR)/fit.verilator.log: $(TF_UNIT_BIN) FORCE
+	@mkdir -p $(TF_SIM)/coverage; rm -f $(TF_SIM)/coverage/unit.fit.dat
+	@$(TF_UNIT_BIN) +SEED=$(SEED) +CANDS=20000 +SAT_REJECTS=2000 \
+	  +verilator+coverage+file+$(TF_SIM)/coverage/unit.fit.dat > $@ 2>&1; $(verdict) "fit verilator" $@ $$? "$(TF_KNOWN_FAIL)"
+
+tf-test-unit: $(TF_UNIT_DIR)/fit.sim.log $(TF_UNIT_DIR)/fit.verilator.log
+	@$(summary) tf-test-unit $(addsuffix .verdict,$^)
+
+# Verilator runs of the track finder, whose data its coverage merges
+TF_COVERAGE_LOGS = $(filter %.verilator.log %.verilator.rand.log,$(TF_TOP_RUNS) $(TF_RANDOM_RUNS)) \
+                   $(TF_UNIT_DIR)/fit.verilator.log
 
 # Synthesis of the default build, or of one unit with UNIT=module, at 450 MHz
 TF_SYN_ENV = SYN_TOP=$(or $(1),$(UNIT),$(TF_TOP)) SYN_FILES=$(TF_RTL_F) SYN_SDC=syn/ahs_tf_top.sdc SYN_CLOCKS=clk
@@ -386,12 +429,19 @@ $(CHAIN_SIM)/all.f: $(RTL_F) $(TF_RTL_F) $(SVA) $(TF_SVA) $(CHAIN_F)
 
 $(CHAIN_VERILATED): $(CHAIN_SIM)/all.f $(CHAIN_SOURCES)
 	$(VERILATOR_SIM) -f $(CHAIN_SIM)/all.f --top-module tb_chain --Mdir $(@D) -o $(@F) \
-	    > $(CHAIN_SIM)/verilator.build.log 2>&1 || (tail -40 $(CHAIN_SIM)/verilator.build.log; exit 1)
+	    > $(CHAIN_SIM)/verilator.build.log 2>&1 || { tail -40 $(CHAIN_SIM)/verilator.build.log; echo "FAIL build $@"; exit 1; }
 
-chain-test: $(CHAIN_SIM)/all.f $(CHAIN_VERILATED)
-	@BUILD=$(CHAIN_SIM) SEED=$(SEED) JOBS=$(JOBS) KNOWN_FAIL="$(CHAIN_KNOWN_FAIL)" COVERAGE_DIR=$(CHAIN_SIM)/coverage \
-	  SIM_CMD="$(call sim_cmd,$(CHAIN_SIM)/all.f,tb_chain)" \
-	  VERILATED=$(CHAIN_VERILATED) bash dv/regress.sh $(CHAIN_TESTS)
+CHAIN_LOGS = $(CHAIN_SIM)/sim/logs
+CHAIN_RUNS = $(foreach test,$(CHAIN_TESTS),$(CHAIN_LOGS)/$(test).verilator.log $(CHAIN_LOGS)/$(test).sim.log) \
+             $(foreach test,$(CHAIN_RANDOM_TESTS),$(CHAIN_LOGS)/$(test).verilator.rand.log $(CHAIN_LOGS)/$(test).sim.rand.log)
+
+$(eval $(call run_rules,$(CHAIN_LOGS),$(CHAIN_VERILATED),$(CHAIN_SIM)/all.f,tb_chain,$(TF_TOP),$(CHAIN_SIM)/coverage,$(CHAIN_KNOWN_FAIL)))
+
+chain-test: $(CHAIN_RUNS)
+	@$(summary) chain-test $(addsuffix .verdict,$^)
+
+# Every Verilator model of make test, so that make starts the long builds first
+test-builds: $(BUILD)/sim/verilator/Vtb_top $(TF_VERILATED) $(TF_END_BINS) $(CHAIN_VERILATED) $(TF_UNIT_BIN) $(UNIT_BINS)
 
 # ----------------------------------------------------------------------------
 # Coverage of the RTL from the Verilator runs of make test
@@ -403,7 +453,7 @@ COVERAGE_RUNS  = $(foreach test,$(TESTS),$(test):$(VERILATED_TOP) $(test).rand:$
                  $(foreach unit,$(UNITS),$(call unit_run,$(subst :, ,$(unit))))
 unit_run       = unit.$(word 1,$(1)):$(BUILD)/unit/$(word 1,$(1))/V$(word 3,$(1))
 
-coverage: tf-coverage
+coverage: tf-coverage $(filter %.verilator.log %.verilator.rand.log,$(TOP_RUNS) $(RANDOM_RUNS) $(UNIT_RUNS))
 	@status=0; data=(); \
 	for run in $(COVERAGE_RUNS); do \
 	  IFS=: read -r name binary <<< "$$run"; file=$(COVERAGE_DIR)/$$name.dat; \
@@ -425,7 +475,7 @@ TF_COVERAGE_RUNS = $(foreach test,$(TF_TESTS),$(test):$(TF_VERILATED) $(test).ra
                    unit.fit:$(TF_UNIT_BIN)
 
 .PHONY: tf-coverage
-tf-coverage:
+tf-coverage: $(TF_COVERAGE_LOGS)
 	@status=0; data=(); \
 	for run in $(TF_COVERAGE_RUNS); do \
 	  IFS=: read -r name binary <<< "$$run"; file=$(TF_COVERAGE_DIR)/$$name.dat; \
@@ -446,8 +496,14 @@ tf-coverage:
 # Survivors still without a killing test; each one is listed in the README
 KNOWN_SURVIVORS :=
 
-mutants:
-	KNOWN_SURVIVORS="$(KNOWN_SURVIVORS)" bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANTS)
+MUTANT_IDS  := $(shell awk -F'\t' '$$1 ~ /^[[:alnum:]]/ { print $$1 }' dv/mutants/mutants.tsv)
+MUTANT_RUNS  = $(foreach id,$(or $(MUTANTS),$(MUTANT_IDS)),$(BUILD)/mutants/$(id).verdict)
+
+mutants: $(MUTANT_RUNS)
+	@bash dv/mutants/run.sh summary $^
+
+$(BUILD)/mutants/%.verdict: FORCE
+	@KNOWN_SURVIVORS="$(KNOWN_SURVIVORS)" bash dv/mutants/run.sh $(BUILD)/mutants $*
 
 # One mutant's test in the simulator; run.sh calls it inside the copy
 mutant-test: $(BUILD)/sim/all.f $(TF_SIM)/all.f
@@ -471,9 +527,17 @@ FORMAL_PROOFS := store:fill store:count store:progress router_track:formal_build
                  xing_reset:single xing_reset:overlap xing_reset:settle sort_core:accounting \
                  sort_core:reach seq:time seq:read seq:control
 
+# The longest proofs start first, so that none of them is left to run alone
+FORMAL_FIRST := sort_core:accounting seq:time sort_core:reach seq:control store:count
+FORMAL_RUNS   = $(foreach proof,$(filter $(FORMAL_PROOFS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS)),\
+                  $(BUILD)/formal/$(subst :,.,$(proof)).verdict)
+
 .PHONY: formal
-formal:
-	@JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal $(FORMAL_PROOFS)
+formal: $(FORMAL_RUNS)
+	@$(summary) formal $^
+
+$(BUILD)/formal/%.verdict: FORCE
+	@bash formal/run.sh $(BUILD)/formal $(subst .,:,$*)
 
 # ----------------------------------------------------------------------------
 # Synthesis of the default build at ASAP7

@@ -1,60 +1,58 @@
 #!/usr/bin/env bash
 # ============================================================================
-# regress.sh : top-level tests in both simulators
+# regress.sh : verdict of one check run and summary of a group
 # ============================================================================
-# Arguments are test names. BUILD, SEED, JOBS, SIM_CMD, VERILATED and
-# KNOWN_FAIL come from the Makefile, and TAG and VERILATED_ARGS name and set up
-# the random-start variant. SIMS picks the simulators, both by default. A run
-# passes only when it exits 0 and its log ends with a summary line reporting
-# zero failed checks. Each Verilator run writes its coverage data to
-# COVERAGE_DIR, and a stale file is removed first so that a run that writes
-# none leaves none.
+#   regress.sh verdict NAME LOG EXIT KNOWN_FAIL
+#   regress.sh summary GROUP VERDICT_FILE...
+#
+# A run passes only when it exits 0 and its log holds a summary line that
+# reports zero failed checks. NAME is "test simulator" or, at an end build,
+# "test build simulator". A failure is a known issue when KNOWN_FAIL lists
+# test or test:simulator, or test:build at an end build.
 set -u
-out="$BUILD/sim/logs"
-mkdir -p "$out"
 
-run_one() {
-    local test=$1 sim=$2 log="$out/$1.$2$TAG.log" status
-    if [ "$sim" = verilator ]; then
-        rm -f "$COVERAGE_DIR/$test$TAG.dat"
-        "$VERILATED" $VERILATED_ARGS +TEST="$test" +SEED="$SEED" \
-            +verilator+coverage+file+"$COVERAGE_DIR/$test$TAG.dat" > "$log" 2>&1
+# ----------------------------------------------------------------------------
+# One run
+# ----------------------------------------------------------------------------
+if [ "$1" = verdict ]; then
+    name=$2 log=$3 status=$4 known_fail=${5:-}
+    read -r test second third <<< "$name"
+    if [ -n "$third" ]; then
+        keys="$test:$second"
     else
-        $SIM_CMD "$SEED" +TEST="$test" +SEED="$SEED" > "$log" 2>&1
+        keys="$test $test:${second%.rand}"
     fi
-    status=$?
-    if [ $status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' "$log"; then
-        echo "PASS $test $sim$TAG"
+    listed=0
+    for key in $keys; do
+        [[ " $known_fail " == *" $key "* ]] && listed=1
+    done
+    if [ "$status" -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' "$log"; then
+        line="PASS $name"
+    elif [ $listed -eq 1 ]; then
+        line="known issue: $name (exit $status, $log)"
     else
-        echo "FAIL $test $sim$TAG (exit $status, $log)"
+        line="FAIL $name (exit $status, $log)"
     fi
-}
-export -f run_one
-TAG=${TAG:-}
-VERILATED_ARGS=${VERILATED_ARGS:-}
-SIMS=${SIMS:-verilator sim}
-COVERAGE_DIR=${COVERAGE_DIR:-$BUILD/coverage}
-mkdir -p "$COVERAGE_DIR"
-export out VERILATED SIM_CMD SEED TAG VERILATED_ARGS COVERAGE_DIR
+    echo "$line" | tee "$log.verdict"
+    exit 0
+fi
 
-results=$(for test in "$@"; do for sim in $SIMS; do echo "$test $sim"; done; done |
-          xargs -P "$JOBS" -n 2 bash -c 'run_one "$0" "$1"' | sort)
-echo "$results"
-
+# ----------------------------------------------------------------------------
+# Group summary
+# ----------------------------------------------------------------------------
+group=$2; shift 2
 passed=0; failed=0; known=0
-while read -r verdict test sim _; do
-    sim=${sim%"$TAG"}
-    [ -z "$verdict" ] && continue
-    if [ "$verdict" = PASS ]; then
+for file in "$@"; do
+    if ! read -r verdict _ 2>/dev/null < "$file"; then
+        echo "FAIL ${file%.verdict} (the run left no verdict)"; failed=$((failed + 1))
+    elif [ "$verdict" = PASS ]; then
         passed=$((passed + 1))
-    elif [[ " $KNOWN_FAIL " == *" $test:$sim "* || " $KNOWN_FAIL " == *" $test "* ]]; then
+    elif [ "$verdict" = known ]; then
         known=$((known + 1))
-        echo "known issue: $test $sim"
     else
         failed=$((failed + 1))
     fi
-done <<< "$results"
-
-echo "known issues: $known runs failed as listed in the README and are not counted below"
-echo "$passed passed, $failed failed"
+done
+[ $known -eq 0 ] || echo "$group: $known runs failed as known issues listed in the README"
+echo "$group: $passed passed, $failed failed"
 [ $failed -eq 0 ]

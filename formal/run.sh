@@ -1,25 +1,24 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run.sh : runs the formal proofs and reports each one
+# run.sh : runs one formal proof and reports it
 # ============================================================================
-# Arguments: the build folder, then proofs as FILE or FILE:TASK of the .sby
-# files in this folder. A proof passes only when the proof tool ends with
-# PASS, so a failure, an undecided result, an error or a time-out fails the
-# run. A cover task passes only when it reaches every cover statement.
+# Arguments: the build folder and one proof, as FILE or FILE:TASK of the
+# .sby files in this folder. A proof passes only when the proof tool ends
+# with PASS, so a failure, an undecided result, an error or a time-out fails
+# the run. A cover task passes only when it reaches every cover statement.
+# The verdict line also goes to BUILD/FILE.TASK.verdict for make formal.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=$(realpath -m "$1"); shift
-JOBS=${JOBS:-2}
+build=$(realpath -m "$1")
 mkdir -p "$build"
-
-command -v sby   >/dev/null || { echo "formal: sby not found";   exit 1; }
-command -v yosys >/dev/null || { echo "formal: yosys not found"; exit 1; }
 
 run_one() {
     local proof=$1 file=${1%%:*} task= kind mode depth status seconds start
     [[ "$proof" == *:* ]] && task=${proof#*:}
     local name=${proof/:/.}
     local sby=$root/formal/$file.sby
+    command -v sby   >/dev/null || { echo "FAIL $proof (sby not found)";   return; }
+    command -v yosys >/dev/null || { echo "FAIL $proof (yosys not found)"; return; }
     [ -f "$sby" ] || { echo "FAIL $proof (no formal/$file.sby)"; return; }
 
     # kind from the options of the task, or of every task
@@ -43,13 +42,5 @@ run_one() {
         echo "FAIL $proof (${status:-NO RESULT}, $kind, ${seconds} s, $build/$name.log)"
     fi
 }
-export -f run_one
-export root build
-
-results=$(printf '%s\n' "$@" | xargs -P "$JOBS" -I{} bash -c 'run_one "{}"')
-echo "$results" | sort -k2
-
-passed=$(grep -c '^PASS' <<< "$results")
-failed=$(grep -vc '^PASS' <<< "$results")
-echo "formal: $passed passed, $failed failed"
-[ "$failed" -eq 0 ] && [ "$passed" -eq $# ]
+line=$(run_one "$2")
+echo "$line" | tee "$build/${2/:/.}.verdict"
