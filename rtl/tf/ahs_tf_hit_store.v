@@ -30,7 +30,7 @@ module ahs_tf_hit_store #(
     input wire        rx_idle,
 
     // slot status and slice counts
-    output wire            st_slot_ready,
+    output wire [     2:0] st_slots_free,
     output reg             st_commit,
     output reg  [ 3*7-1:0] st_commit_taken,
     output reg  [3*16-1:0] st_commit_drop,
@@ -100,8 +100,6 @@ module ahs_tf_hit_store #(
     localparam INDEX_W   = $clog2(H);
     localparam FILL_W    = INDEX_W + 1;
     localparam ROW_W     = INDEX_W - 1;
-    localparam BANK_DEPTH = SLOTS * H / 2;
-    localparam BANK_AW   = $clog2(BANK_DEPTH);
     localparam HIT_W     = AHS_TF_WORD_W - AHS_TF_HIT_KEEP_LSB;
     localparam ENTRY_W   = HIT_W + 3 * AHS_TF_COORD_W;
     localparam WIN_W     = AHS_TF_PHI_W + AHS_TF_COORD_W + AHS_TF_TICK_W;
@@ -196,9 +194,12 @@ module ahs_tf_hit_store #(
 
     // A slot freed at this edge counts as free, because a start that the
     // receiver issues now reaches the store only after the geometry stages
-    assign st_slot_ready  = |(slot_free | slot_release);
-    assign loading        = (state_q[load_slot_q] == SLOT_LOADING);
-    assign drained        = &idle_history_q;
+    wire [SLOTS-1:0] slot_open = slot_free | slot_release;
+
+    assign st_slots_free = {2'b00, slot_open[0]} + {2'b00, slot_open[1]} + {2'b00, slot_open[2]}
+        + {2'b00, slot_open[3]};
+    assign loading = (state_q[load_slot_q] == SLOT_LOADING);
+    assign drained = &idle_history_q;
     assign start_adjacent = gs_start_adjacent && pending_q[last_slot_q];
 
     // A step whose successor has not started yet keeps its slot pending.
@@ -640,26 +641,33 @@ module ahs_tf_hit_store #(
                 wire               from_lane0;
                 wire               write;
                 wire [  ROW_W-1:0] write_row;
-                wire [BANK_AW-1:0] write_addr;
-                wire [BANK_AW-1:0] read_addr;
+                wire [ENTRY_W-1:0] write_data;
+                wire [ENTRY_W-1:0] slot_data  [0:SLOTS-1];
 
                 assign from_lane0 = w_take0_q[gl] && (w_index0_q[gl][0] == BANK[0]);
                 assign write = from_lane0 || (w_take1_q[gl] && (w_index1_q[gl][0] == BANK[0]));
                 assign write_row = from_lane0 ? w_index0_q[gl][INDEX_W-1:1] : w_index1_q[gl][INDEX_W-1:1];
-                assign write_addr = bank_address(w_slot_q, write_row);
-                assign read_addr = bank_address(read_slot, read_index[INDEX_W-1:1]);
+                assign write_data = from_lane0 ? w_entry0_q : w_entry1_q;
 
-                ahs_dc_ram #(
-                    .DEPTH(BANK_DEPTH),
-                    .WIDTH(ENTRY_W)
-                ) u_bank (
-                    .wr_clk (clk),
-                    .wr_en  (write),
-                    .wr_addr(write_addr),
-                    .wr_data(from_lane0 ? w_entry0_q : w_entry1_q),
-                    .rd_addr(read_addr),
-                    .rd_data(read_data[gs])
-                );
+                // One RAM per slot keeps each array within the size that
+                // synthesis takes as flops
+                for (ge = 0; ge < SLOTS; ge = ge + 1) begin : g_slot_ram
+                    localparam [1:0] SLOT = ge;
+
+                    ahs_dc_ram #(
+                        .DEPTH(H / 2),
+                        .WIDTH(ENTRY_W)
+                    ) u_bank (
+                        .wr_clk (clk),
+                        .wr_en  (write && (w_slot_q == SLOT)),
+                        .wr_addr(write_row),
+                        .wr_data(write_data),
+                        .rd_addr(read_index[INDEX_W-1:1]),
+                        .rd_data(slot_data[ge])
+                    );
+                end
+
+                assign read_data[gs] = slot_data[read_slot];
             end
 
             assign read_entry = read_data[read_index[0]];
@@ -669,14 +677,5 @@ module ahs_tf_hit_store #(
             assign rd_word[32*gl+:32] = {read_entry[ENTRY_W-1:48], {AHS_TF_HIT_KEEP_LSB{1'b0}}};
         end
     endgenerate
-
-    // Slot in the upper address bits
-    function [BANK_AW-1:0] bank_address;
-        input [1:0] slot;
-        input [ROW_W-1:0] row;
-        begin
-            bank_address = {slot, row};
-        end
-    endfunction
 
 endmodule

@@ -13,7 +13,7 @@ module ahs_tf_slice_rx (
     input  wire [  1:0] s_axis_tuser,
     // control
     input  wire         cfg_enable,
-    input  wire         st_slot_ready,
+    input  wire [  2:0] st_slots_free,
     // hits and slice events
     output wire [  1:0] rx_hit_valid,
     output wire [ 63:0] rx_hit_word,
@@ -43,7 +43,6 @@ module ahs_tf_slice_rx (
     localparam BEATS_W    = AHS_TF_COUNT_W - 3;
     localparam WORDS_W    = 4;
     localparam PAIR_W     = 2;
-    localparam GAP_W      = $clog2(AHS_TF_GEOM_STAGES + 2);
     localparam INFLIGHT_W = AHS_TF_GEOM_STAGES;
 
     localparam [PTR_W:0]           FIFO_FULL  = AHS_TF_IN_DEPTH;
@@ -53,11 +52,9 @@ module ahs_tf_slice_rx (
     localparam [AHS_TF_USER_W-1:0] BEAT_INVALID = 2'd3;
     // verilog_format: on
 
-    // The store shows a start in st_slot_ready AHS_TF_GEOM_STAGES + 1 clocks
-    // after rx_start, and rx_start is registered here, so the next start is
-    // decided only once the previous one is reflected. Starts are then
-    // AHS_TF_GEOM_STAGES + 2 clocks apart.
-    localparam [GAP_W-1:0] GAP_OPEN = AHS_TF_GEOM_STAGES + 1;
+    // A start reaches the store through the output register and the
+    // geometry stages, and the store's free count drops one clock later.
+    localparam INFLIGHT_STARTS = AHS_TF_GEOM_STAGES + 1;
 
     // verilog_format: off
     localparam [1:0] RX_BETWEEN = 2'd0;
@@ -200,7 +197,7 @@ module ahs_tf_slice_rx (
     reg  [ AHS_TF_EPOCH_W-1:0] prev_epoch_q;
     reg  [AHS_TF_BUCKET_W-1:0] prev_next_bucket_q;
     reg                        fail_since_q;
-    reg  [          GAP_W-1:0] start_gap_q;
+    reg  [INFLIGHT_STARTS-1:0] starts_q;
 
     // A header ends a skip in the clock it reaches the head.
     wire                       state_between;
@@ -292,16 +289,28 @@ module ahs_tf_slice_rx (
     // ------------------------------------------------------------------------
     // Unpacker decisions
     // ------------------------------------------------------------------------
-    wire start_open;
-    wire do_fail;
-    wire do_start;
-    wire do_hits;
-    wire do_commit;
-    wire do_skip;
-    wire pair_done;
-    wire lane1_valid;
+    wire          start_open;
+    wire          do_fail;
+    wire          do_start;
+    wire          do_hits;
+    wire          do_commit;
+    wire          do_skip;
+    wire          pair_done;
+    wire          lane1_valid;
 
-    assign start_open = (start_gap_q == GAP_OPEN) && st_slot_ready;
+    // Starts still on their way to the store hold a slot each, so starts can
+    // follow each other in consecutive clocks while slots are free.
+    reg     [1:0] starts_pending;
+    integer       stage;
+
+    always @(*) begin
+        starts_pending = 2'd0;
+        for (stage = 0; stage < INFLIGHT_STARTS; stage = stage + 1) begin
+            starts_pending = starts_pending + {1'b0, starts_q[stage]};
+        end
+    end
+
+    assign start_open = (st_slots_free > {1'b0, starts_pending});
     assign do_fail = head_valid && !state_skip && beat_fails;
     assign do_start = head_valid && state_between && head_is_header && !beat_fails && start_open;
     assign do_hits = head_valid && state_inside && head_is_data && !beat_fails;
@@ -330,13 +339,9 @@ module ahs_tf_slice_rx (
             prev_epoch_q       <= {AHS_TF_EPOCH_W{1'b0}};
             prev_next_bucket_q <= {AHS_TF_BUCKET_W{1'b0}};
             fail_since_q       <= 1'b0;
-            start_gap_q        <= GAP_OPEN;
+            starts_q           <= {INFLIGHT_STARTS{1'b0}};
         end else begin
-            if (do_start) begin
-                start_gap_q <= {GAP_W{1'b0}};
-            end else if (start_gap_q != GAP_OPEN) begin
-                start_gap_q <= start_gap_q + 1'b1;
-            end
+            starts_q <= {starts_q[INFLIGHT_STARTS-2:0], do_start};
 
             if (do_fail) begin
                 fail_since_q <= 1'b1;

@@ -111,7 +111,7 @@ module ahs_tf_top #(
     wire                                gs_discard;
 
     // store to receiver and registers
-    wire                                st_slot_ready;
+    wire [                         2:0] st_slots_free;
     wire                                st_commit;
     wire [        3*AHS_TF_TAKEN_W-1:0] st_commit_taken;
     wire [          3*AHS_TF_CNT_W-1:0] st_commit_drop;
@@ -164,7 +164,7 @@ module ahs_tf_top #(
         .s_axis_tlast     (s_axis_tlast),
         .s_axis_tuser     (s_axis_tuser),
         .cfg_enable       (cfg_enable),
-        .st_slot_ready    (st_slot_ready),
+        .st_slots_free    (st_slots_free),
         .rx_hit_valid     (rx_hit_valid),
         .rx_hit_word      (rx_hit_word),
         .rx_start         (rx_start),
@@ -321,7 +321,7 @@ module ahs_tf_top #(
         .gs_commit_lost   (gs_commit_lost),
         .gs_discard       (gs_discard),
         .rx_idle          (rx_idle),
-        .st_slot_ready    (st_slot_ready),
+        .st_slots_free    (st_slots_free),
         .st_commit        (st_commit),
         .st_commit_taken  (st_commit_taken),
         .st_commit_drop   (st_commit_drop),

@@ -220,7 +220,7 @@ bind ahs_tf_top ahs_tf_loop_probe u_loop_probe (
     .m_take_trailer   (m_axis_tvalid && m_axis_tready && m_axis_tuser == 2'd2),
     .header_waits     (u_slice_rx.head_valid && u_slice_rx.state_between && u_slice_rx.head_is_header
                        && !u_slice_rx.beat_fails),
-    .header_slot_ready(st_slot_ready),
+    .header_slot_ready(st_slots_free != 3'd0),
     .header_start_open(u_slice_rx.start_open),
     .rx_do_start      (u_slice_rx.do_start),
     .rx_do_commit     (u_slice_rx.do_commit),

@@ -11,7 +11,7 @@ module ahs_tf_hit_store_chk #(
     input wire                       gs_start,
     input wire                       gs_commit,
     input wire                       gs_discard,
-    input wire                       st_slot_ready,
+    input wire [                2:0] st_slots_free,
     input wire                       st_commit,
     input wire [               20:0] st_commit_taken,
     input wire [                7:0] st_slot_state,
@@ -219,11 +219,6 @@ module ahs_tf_hit_store_chk #(
     a_start_with_free_slot :
     assert property (@(posedge clk) disable iff (!checking) gs_start |-> alloc_free);
 
-    // A slot announced as ready is free by the time a start can reach the
-    // store, two geometry stages after the receiver saw it
-    a_ready_is_free_next :
-    assert property (@(posedge clk) disable iff (!checking) st_slot_ready && !gs_start |=> alloc_free);
-
     a_one_event_per_clock :
     assert property (@(posedge clk) disable iff (!checking)
         events <= 2'd1 && (events == 2'd0 || (gh_valid == 2'b00 && gh_unused == 2'b00)));
@@ -297,7 +292,7 @@ bind ahs_tf_hit_store ahs_tf_hit_store_chk #(
     .gs_start       (gs_start),
     .gs_commit      (gs_commit),
     .gs_discard     (gs_discard),
-    .st_slot_ready  (st_slot_ready),
+    .st_slots_free  (st_slots_free),
     .st_commit      (st_commit),
     .st_commit_taken(st_commit_taken),
     .st_slot_state  (st_slot_state),

@@ -14,7 +14,9 @@ module ahs_tf_slice_rx_chk (
     input wire         s_axis_tlast,
     input wire [  1:0] s_axis_tuser,
     input wire         cfg_enable,
-    input wire         st_slot_ready,
+    input wire [  2:0] st_slots_free,
+    input wire [  1:0] starts_pending,
+    input wire         do_start,
     input wire [  1:0] rx_hit_valid,
     input wire         rx_start,
     input wire         rx_commit,
@@ -118,12 +120,12 @@ module ahs_tf_slice_rx_chk (
     else $error("hits outside a slice");
 
     a_start_slot :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_start |-> st_slot_ready)
+    assert property (@(posedge clk) disable iff (!rst_n) do_start |-> st_slots_free > {1'b0, starts_pending})
     else $error("start without a free slot");
 
-    a_start_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_start |=> !rx_start [* AHS_TF_GEOM_STAGES])
-    else $error("starts closer than the geometry delay allows");
+    a_starts_within_free :
+    assert property (@(posedge clk) disable iff (!rst_n) {1'b0, starts_pending} <= st_slots_free)
+    else $error("more starts on their way than free slots");
 
     a_fmt_onehot :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rx_fmt_error))
@@ -145,24 +147,26 @@ module ahs_tf_slice_rx_chk (
 endmodule
 
 bind ahs_tf_slice_rx ahs_tf_slice_rx_chk u_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tready(s_axis_tready),
-    .s_axis_tdata (s_axis_tdata),
-    .s_axis_tkeep (s_axis_tkeep),
-    .s_axis_tlast (s_axis_tlast),
-    .s_axis_tuser (s_axis_tuser),
-    .cfg_enable   (cfg_enable),
-    .st_slot_ready(st_slot_ready),
-    .rx_hit_valid (rx_hit_valid),
-    .rx_start     (rx_start),
-    .rx_commit    (rx_commit),
-    .rx_discard   (rx_discard),
-    .rx_fmt_error (rx_fmt_error),
-    .rx_idle      (rx_idle),
-    .fifo_level   (fifo_level_q),
-    .fifo_push    (in_take),
-    .fifo_pop     (fifo_pop),
-    .input_held   (input_held)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axis_tvalid (s_axis_tvalid),
+    .s_axis_tready (s_axis_tready),
+    .s_axis_tdata  (s_axis_tdata),
+    .s_axis_tkeep  (s_axis_tkeep),
+    .s_axis_tlast  (s_axis_tlast),
+    .s_axis_tuser  (s_axis_tuser),
+    .cfg_enable    (cfg_enable),
+    .st_slots_free (st_slots_free),
+    .starts_pending(starts_pending),
+    .do_start      (do_start),
+    .rx_hit_valid  (rx_hit_valid),
+    .rx_start      (rx_start),
+    .rx_commit     (rx_commit),
+    .rx_discard    (rx_discard),
+    .rx_fmt_error  (rx_fmt_error),
+    .rx_idle       (rx_idle),
+    .fifo_level    (fifo_level_q),
+    .fifo_push     (in_take),
+    .fifo_pop      (fifo_pop),
+    .input_held    (input_held)
 );
