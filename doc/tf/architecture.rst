@@ -62,11 +62,13 @@ flag stored with the beat and the skipped count.
 
 A clock of the registered outputs carries either hits on two lanes (lane 1
 valid only with lane 0, the earlier hit) or one event (``rx_start``,
-``rx_commit`` or ``rx_discard``). A header is started only while
-``st_slot_ready`` is high and at least four clocks (``AHS_TF_GEOM_STAGES`` +
-2) after the previous start, so that the store shows the previous allocation
-before the next one is decided. A waiting header holds the FIFO head, and
-the input is held off once the FIFO fills.
+``rx_commit`` or ``rx_discard``). The store reports its free slots on
+``st_slots_free``, counting a slot released in the same clock. A start
+reaches the store three clocks after it is decided (the output register and
+``AHS_TF_GEOM_STAGES``), so the receiver keeps its starts of the last three
+clocks and starts a header only while the free count exceeds them. Headers
+can therefore start in consecutive clocks while slots are free. A waiting
+header holds the FIFO head, and the input is held off once the FIFO fills.
 
 3 Geometry Lanes
 ================
@@ -109,10 +111,11 @@ entries of a layer are kept in flops, so that a seed is compared with all of
 them in one clock. An entry is written in the clock of its hit through a
 one-hot copy of the fill count, and a slot's valid bits are cleared at its
 allocation. The full entries (hit word bits 31:5, x, y and z, 75 bits) sit in
-two banks per layer behind the RAM wrapper, for even and odd indices, so that
-two hits of one layer in one clock go to different banks. A bank holds 2H
-entries addressed by the slot and half the index. Bank writes land one clock
-after the hit, before any read of the slot.
+two banks per layer, for even and odd indices, so that two hits of one layer
+in one clock go to different banks. Each bank is four RAM wrappers of H/2
+entries, one per slot, addressed by half the index, which keeps every array
+within the 4,096 bits that synthesis builds from flops. Bank writes land one
+clock after the hit, before any read of the slot.
 
 4.2 Slot states
 ---------------
@@ -318,7 +321,7 @@ Nets                  From           To          Content
 ``rx_*``              slice_rx       geom        Two hits or one slice event
 ``gh_*``, ``gs_*``    geom           hit_store   The same with positions,
                                                  two clocks later
-``st_slot_ready``     hit_store      slice_rx    A slot free for a start
+``st_slots_free``     hit_store      slice_rx    Free slots for starts
 ``sq_*``, ``win_*``   hit_store      seed_scan   Next step, window fields
 ``sr_*``              seed_scan      pair_enum   Seed records and markers
 ``rd_*``, ``rec_*``   hit_store      pair_enum   Entries and step records
@@ -395,7 +398,7 @@ Item                    Size                         Default build
 ======================= ============================ ======================
 Geometry table          LINKS entries of 130 bits    12 entries
 Window fields           12H entries of 35 bits       384 entries
-Entry banks             6 banks of 2H x 75 bits      6 x 64 entries
+Entry banks             24 RAMs of H/2 x 75 bits     24 x 16 entries
 Seed record             6H + 5 log2 H + 31 bits      248 bits, 16 in FIFO
 Output FIFO             OUT_DEPTH x 184 bits         64 entries
 Input FIFO              8 x 292 bits                 8 entries
@@ -424,8 +427,9 @@ listed below.
 Checker               Checks
 ===================== =======================================================
 ahs_tf_slice_rx_chk   Ready low in reset and while held, FIFO bounds, one
-                      event per clock, event nesting, start spacing and
-                      free slot, one format error per discard, idle
+                      event per clock, event nesting, starts on their way
+                      within the free slots, one format error per discard,
+                      idle
 ahs_tf_geom_chk       Two-clock delay of hits and events, event order toward
                       the store, table writes only with no slice in flight
 ahs_tf_hit_store_chk  Start with a free slot, hits only while loading, take
