@@ -221,11 +221,9 @@ TF_END_TESTS := rate corners
 
 # Failing tests kept in the suite; each one is listed in the README, as test,
 # test:simulator or, at an end build, test:build. rate_target misses the
-# throughput target, efficiency_noise loses tracks to cap drops at the reset
-# CAND_MAX, and the slot tests find three slots where the specification has
-# four.
-TF_KNOWN_FAIL := rate_target efficiency_noise slots_full slots_events slots_disable slots_reset \
-                 slots_backpressure slots_nonadjacent
+# latency target, and efficiency_noise loses tracks to cap drops at the reset
+# CAND_MAX.
+TF_KNOWN_FAIL := rate_target efficiency_noise
 
 TF_SIM       = $(BUILD)/tf
 TF_SOURCES   = $(shell cat $(TF_RTL_F) $(TF_TB_F) | grep -v '^+') $(TF_SVA) $(wildcard dv/tf/tests/*.svh)
@@ -409,7 +407,10 @@ tf-gates:
 # Chained test: the sorter's slices into the track finder
 # ----------------------------------------------------------------------------
 CHAIN_F          := dv/chain/chain.f
-CHAIN_TESTS      := chain chain_bp
+CHAIN_TESTS      := chain chain_bp chain_reset
+
+# These also run from a random start state of the design
+CHAIN_RANDOM_TESTS := chain chain_reset
 
 # Failing tests kept in the suite; each one is listed in the README
 CHAIN_KNOWN_FAIL :=
