@@ -122,6 +122,9 @@ module tb_chain;
   // ==========================================================================
   // Track finder
   // ==========================================================================
+  // The finder's pin follows the sort-domain pin, and can be pulled low alone
+  logic         finder_reset = 1'b0;
+  wire          finder_rst_n = sort_rst_n & ~finder_reset;
   logic         track_tvalid;
   logic         track_tready;
   logic [255:0] track_tdata;
@@ -145,7 +148,7 @@ module tb_chain;
       .OUT_DEPTH(OUT_DEPTH)
   ) u_finder (
       .clk          (sort_clk),
-      .rst_n        (sort_rst_n),
+      .rst_n        (finder_rst_n),
       .s_axis_tvalid(slice_tvalid),
       .s_axis_tready(slice_tready),
       .s_axis_tdata (slice_tdata),
@@ -242,7 +245,7 @@ module tb_chain;
 
   ahs_tf_track_sink u_track_sink (
       .clk   (sort_clk),
-      .rst_n (sort_rst_n),
+      .rst_n (finder_rst_n),
       .seed  (seed),
       .tvalid(track_tvalid),
       .tready(track_tready),
@@ -827,7 +830,7 @@ module tb_chain;
                  miss_name(kind), triple, tracks[i].bucket[0], tracks[i].bucket[1], tracks[i].bucket[2],
                  miss_place + 1, miss_pairs);
       end
-      check(kind != MISS_UNKNOWN && kind != MISS_STEP,
+      check(kind != MISS_UNKNOWN && (kind != MISS_STEP || finder_resets > 0),
             $sformatf("delivered track %s not found, %s", triple, miss_name(kind)));
     end
 
@@ -839,9 +842,37 @@ module tb_chain;
   endtask
 
   // ==========================================================================
+  // Finder reset in mid-traffic
+  // ==========================================================================
+  int finder_resets;
+  int steps_before_reset;
+  int packets_lost;
+
+  // Steps taken before the reset and packets that never left are kept apart,
+  // and the finder is set up again from the first clock after the pin rises,
+  // while the sorter offers its stream
+  task automatic finder_reset_pulse(input int clocks);
+    @(negedge sort_clk);
+    while (out_packets.size() > 0) check_packet(out_packets.pop_front());
+    finder_reset = 1'b1;
+    finder_resets++;
+    steps_before_reset += model.steps;
+    packets_lost += model.pending.size();
+    model.reset();
+    tf_enable = 1'b0;
+    repeat (clocks) @(negedge sort_clk);
+    finder_reset = 1'b0;
+    for (int l = 0; l < LINKS; l++)
+      for (int w = 0; w < 8; w++) tf_write(TF_GEOM + 12'(32 * l + 4 * w), test_geom_word(l, w));
+    tf_write(TF_CTRL, 32'd1);
+    $display("[%0t] finder reset %0d: pin low %0d clocks, %0d packets lost in resets so far", $time, finder_resets,
+             clocks, packets_lost);
+  endtask
+
+  // ==========================================================================
   // The chained run
   // ==========================================================================
-  task automatic test_chain(input real track_ready);
+  task automatic test_chain(input real track_ready, input int resets = 0);
     int        traffic_us;
     longint    waited;
     int        quiet;
@@ -878,7 +909,11 @@ module tb_chain;
     // Slices with hits leave the sorter from one lateness on
     #(longint'(LATENESS) * LINK_PERIOD);
     run_window = 1'b1;
-    #(longint'(traffic_us) * 1000000 - longint'(LATENESS) * LINK_PERIOD);
+    for (int r = 0; r < resets; r++) begin
+      #((longint'(traffic_us) * 1000000 - longint'(LATENESS) * LINK_PERIOD) / (resets + 1));
+      finder_reset_pulse(2 + 7 * r);
+    end
+    #((longint'(traffic_us) * 1000000 - longint'(LATENESS) * LINK_PERIOD) / (resets + 1));
     $display("[%0t] traffic: %0d hits in %0d us, %0d tracks", $time, hit_log.size(), traffic_us, tracks.size());
 
     // Sensors stop, everything queued is sent, then DRAIN
@@ -912,13 +947,18 @@ module tb_chain;
     sort_read(AHS_REG_STATUS, value);
     check(value[AHS_STATUS_RUNNING] == 1'b0, "sorter still running after DRAIN");
 
-    // Finder: every slice taken as a step, no format failure, counters
-    check(model.steps == slice_log.size(),
-          $sformatf("finder took %0d steps of %0d slices", model.steps, slice_log.size()));
-    check(model.fmt_events == 0, $sformatf("%0d sorter slices failed the finder's format checks",
-                                           model.fmt_events));
-    check(packets_checked == slice_log.size(),
-          $sformatf("%0d packets for %0d slices", packets_checked, slice_log.size()));
+    // Finder: every slice taken as a step, no format failure, counters. A
+    // reset may cut the slice in flight and, once the finder is enabled again,
+    // the one it joins in the middle.
+    check(steps_before_reset + model.steps <= slice_log.size() &&
+          steps_before_reset + model.steps + 2 * finder_resets >= slice_log.size(),
+          $sformatf("finder took %0d steps of %0d slices across %0d resets", steps_before_reset + model.steps,
+                    slice_log.size(), finder_resets));
+    check(model.fmt_events <= finder_resets, $sformatf("%0d sorter slices failed the finder's format checks",
+                                                       model.fmt_events));
+    check(packets_checked == steps_before_reset + model.steps - packets_lost,
+          $sformatf("%0d packets for %0d steps, %0d lost in resets", packets_checked,
+                    steps_before_reset + model.steps, packets_lost));
     check_finder_counters();
 
     $display("[%0t] chain: %0d slices, %0d hits out of the sorter, %0d packets, %0d tracks, %0d checked against double precision",
@@ -954,6 +994,7 @@ module tb_chain;
     case (test_name)
       "chain":    test_chain(1.0);
       "chain_bp": test_chain(0.25);
+      "chain_reset": test_chain(1.0, 2);
       default:    check(1'b0, $sformatf("no test named %s", test_name));
     endcase
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
