@@ -188,6 +188,7 @@ module tb_tf_top;
   int     accuracy_applied;
   longint latency_max;
   longint latency_sum;
+  string  latency_worst;
   longint cands_total;
   longint seeds_total;
   longint span_sum;
@@ -310,7 +311,11 @@ module tb_tf_top;
       header_gaps++;
     end
     last_header_out = got.hdr_cycle;
-    if (got.trl_cycle - s.trl_cycle > latency_max) latency_max = got.trl_cycle - s.trl_cycle;
+    if (got.trl_cycle - s.trl_cycle > latency_max) begin
+      latency_max   = got.trl_cycle - s.trl_cycle;
+      latency_worst = $sformatf("step %0d (B %0d, %0d seeds, %0d candidates, %0d hits)", s.index, s.bucket,
+                                exp.seeds, exp.cands, s.hits);
+    end
   endfunction
 
   function automatic void drain_packets();

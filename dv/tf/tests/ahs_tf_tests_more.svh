@@ -98,7 +98,7 @@ task automatic test_regs();
   reg_expect(R_WZ_OUT, 32'd4096, '1, "WZ_OUT reset");
   reg_expect(R_KAPPA_MAX, 32'h000D_0000, '1, "KAPPA_MAX reset");
   reg_expect(R_DZ_MAX, 32'h0000_8000, '1, "DZ_MAX reset");
-  reg_expect(R_CAND_MAX, 32'd8, '1, "CAND_MAX reset");
+  reg_expect(R_CAND_MAX, 32'(settings_reset().cand_max), '1, "CAND_MAX reset");
   for (int k = 0; k < COUNTERS; k++) reg_expect(R_COUNT + 12'(4 * k), 32'd0, '1, "counter reset");
 
   // read-write fields with clamps
@@ -232,6 +232,7 @@ task automatic test_rate(input bit target);
            src_late_max, per_clock);
   $display("rate: latency from slice trailer in to packet trailer out, worst %0d clocks (target 128), mean %0.1f",
            latency_max, latency_mean);
+  $display("rate: worst latency at %s", latency_worst);
   $display("rate: per step, %0.2f scan records (seeds and two markers), %0.2f enumerator items (candidates and two markers)",
            real'(seeds_total - seeds0) / steps + 2.0, real'(cands_total - cands0) / steps + 2.0);
   $display("rate: per step at the output, %0.2f clocks from packet header to trailer, %0.2f clocks between headers",
