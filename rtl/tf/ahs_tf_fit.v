@@ -268,32 +268,38 @@ module ahs_tf_fit (
     wire [  E_W-1:0] e_w;
     wire [LEN_W-1:0] len_u;
     wire [LEN_W-1:0] len_v;
+    wire             len_u_zero;
+    wire             len_v_zero;
     /* verilator lint_off UNUSEDSIGNAL */
     wire [LEN_W-1:0] len_w;
+    wire             len_w_zero;
     /* verilator lint_on UNUSEDSIGNAL */
 
     ahs_tf_rsqrt u_rsqrt_u (
-        .clk      (clk),
-        .rsqrt_n  (n_u_s4),
-        .rsqrt_y  (y_u),
-        .rsqrt_e  (e_u),
-        .rsqrt_len(len_u)
+        .clk           (clk),
+        .rsqrt_n       (n_u_s4),
+        .rsqrt_y       (y_u),
+        .rsqrt_e       (e_u),
+        .rsqrt_len     (len_u),
+        .rsqrt_len_zero(len_u_zero)
     );
 
     ahs_tf_rsqrt u_rsqrt_v (
-        .clk      (clk),
-        .rsqrt_n  (n_v_s4),
-        .rsqrt_y  (y_v),
-        .rsqrt_e  (e_v),
-        .rsqrt_len(len_v)
+        .clk           (clk),
+        .rsqrt_n       (n_v_s4),
+        .rsqrt_y       (y_v),
+        .rsqrt_e       (e_v),
+        .rsqrt_len     (len_v),
+        .rsqrt_len_zero(len_v_zero)
     );
 
     ahs_tf_rsqrt u_rsqrt_w (
-        .clk      (clk),
-        .rsqrt_n  (n_w_s4),
-        .rsqrt_y  (y_w),
-        .rsqrt_e  (e_w),
-        .rsqrt_len(len_w)
+        .clk           (clk),
+        .rsqrt_n       (n_w_s4),
+        .rsqrt_y       (y_w),
+        .rsqrt_e       (e_w),
+        .rsqrt_len     (len_w),
+        .rsqrt_len_zero(len_w_zero)
     );
 
     // ------------------------------------------------------------------------
@@ -467,7 +473,7 @@ module ahs_tf_fit (
     ) u_add_chords (
         .add_a  ({1'b0, len_u}),
         .add_b  ({1'b0, len_v}),
-        .add_cin((len_u == {LEN_W{1'b0}}) && (len_v == {LEN_W{1'b0}})),
+        .add_cin(len_u_zero && len_v_zero),
         .add_sum(chord_sum)
     );
 

@@ -10,7 +10,8 @@ module ahs_tf_rsqrt (
     // results, y and e after 7 clocks, len after 9 without a register
     output wire [16:0] rsqrt_y,
     output wire [ 4:0] rsqrt_e,
-    output wire [21:0] rsqrt_len
+    output wire [21:0] rsqrt_len,
+    output wire        rsqrt_len_zero
 );
 
     // verilog_format: off
@@ -156,11 +157,14 @@ module ahs_tf_rsqrt (
     // ------------------------------------------------------------------------
     // Stages 8 and 9: length
     // ------------------------------------------------------------------------
-    wire [M_W+Y_W-1:0] my_s9;
-    wire [E_W-1:0] e_s9;
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [M_W+Y_W-1:0] length_shifted;
-    /* verilator lint_on UNUSEDSIGNAL */
+    wire    [M_W+Y_W-1:0] my_s9;
+    reg     [    E_W-1:0] e_s8;
+    reg     [  PAIRS-1:0] shift_s9;
+    reg     [M_W+Y_W-1:0] above_s9;
+    reg     [  LEN_W-1:0] length;
+    integer               bit_index;
+    integer               select;
+    integer               term;
 
     ahs_tf_mul #(
         .A_W(M_W),
@@ -173,18 +177,40 @@ module ahs_tf_rsqrt (
         .mul_p(my_s9)
     );
 
-    ahs_tf_delay #(
-        .WIDTH (E_W),
-        .STAGES(2)
-    ) u_delay_s9 (
-        .clk      (clk),
-        .delay_in (rsqrt_e),
-        .delay_out(e_s9)
-    );
+    // The shift by 13 + e follows the product in the same clock as the
+    // chord sum of the fit, so e is decoded into a one-hot select and a mask
+    // of the bits that survive the shift one clock ahead.
+    always @(posedge clk) begin
+        e_s8 <= rsqrt_e;
+        for (select = 0; select < PAIRS; select = select + 1) begin
+            shift_s9[select] <= (e_s8 == select[E_W-1:0]);
+        end
+        for (bit_index = 0; bit_index < M_W + Y_W; bit_index = bit_index + 1) begin
+            above_s9[bit_index] <= (bit_index >= LEN_FIX + {27'd0, e_s8});
+        end
+    end
 
-    // The shifted length is not registered here: the fit adds the two chord
-    // lengths in the same clock.
-    assign length_shifted = my_s9 >> (LEN_FIX + e_s9);
-    assign rsqrt_len      = length_shifted[LEN_W-1:0];
+    always @(*) begin
+        length = {LEN_W{1'b0}};
+        for (term = 0; term < PAIRS; term = term + 1) begin
+            length = length | (shifted_length(my_s9, term) & {LEN_W{shift_s9[term]}});
+        end
+    end
+
+    // Bits above the length window are zero for every e
+    /* verilator lint_off UNUSEDSIGNAL */
+    function [LEN_W-1:0] shifted_length;
+        input [M_W+Y_W-1:0] product;
+        input integer shift;
+        reg [M_W+Y_W-1:0] moved;
+        begin
+            moved          = product >> (LEN_FIX + shift);
+            shifted_length = moved[LEN_W-1:0];
+        end
+    endfunction
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign rsqrt_len      = length;
+    assign rsqrt_len_zero = ~|(my_s9 & above_s9);
 
 endmodule
