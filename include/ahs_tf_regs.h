@@ -80,7 +80,7 @@
 #define AHS_TF_CAND_MAX_SHIFT         0u
 #define AHS_TF_CAND_MAX_MASK          0x0000000Fu
 #define AHS_TF_CAND_MAX_MIN           1u
-#define AHS_TF_CAND_MAX_RESET         8u
+#define AHS_TF_CAND_MAX_RESET         15u
 
 /* -------------------------------------------------------------------------- */
 /* Counters                                                                   */

@@ -164,8 +164,9 @@ is one step (section 4).
 3.3 Flow control
 ----------------
 
-An input FIFO of eight beats sits ahead of the receiver, so a slice sent on
-consecutive clocks is taken at once. The receiver unpacks two hit words
+An input FIFO of sixteen beats sits ahead of the receiver, so a slice sent
+on consecutive clocks is taken at once, and a slice can wait in it while the
+steps ahead free a slot. The receiver unpacks two hit words
 per clock, so a full data beat takes four clocks and a header or trailer
 one, and a run of short slices sent back to back can fill the FIFO.
 ``s_axis_tready`` is low only while that FIFO is full, while the block
@@ -566,7 +567,7 @@ Offset Name         Access Fields
 0x020  WZ_OUT       RW     15:0 outer z window, reset 4096
 0x024  KAPPA_MAX    RW     31:0 curvature cut, reset 0x000D0000
 0x028  DZ_MAX       RW     31:0 residual cut, reset 0x00008000
-0x02C  CAND_MAX     RW     3:0 candidates per seed, reset 8, a written 0 is
+0x02C  CAND_MAX     RW     3:0 candidates per seed, reset 15, a written 0 is
                            stored as 1
 0x040  COUNT[k]     RO/WC  at 0x040 + 4k, k = 0 to 19, section 9.3
 0x400  GEOM[l][w]   RW     at 0x400 + 32l + 4w, w = 0 to 7, section 9.5

@@ -17,7 +17,7 @@ localparam [1:0] AHS_TF_BEAT_DATA    = 2'd0;
 localparam [1:0] AHS_TF_BEAT_HEADER  = 2'd1;
 localparam [1:0] AHS_TF_BEAT_TRAILER = 2'd2;
 
-localparam AHS_TF_IN_DEPTH = 8;
+localparam AHS_TF_IN_DEPTH = 16;
 
 // ---------------------------------------------------------------------------
 // Input slice fields
@@ -211,4 +211,4 @@ localparam [15:0] AHS_TF_WP_OUT_RESET    = 16'd6144;
 localparam [15:0] AHS_TF_WZ_OUT_RESET    = 16'd4096;
 localparam [31:0] AHS_TF_KAPPA_MAX_RESET = 32'h000D0000;
 localparam [31:0] AHS_TF_DZ_MAX_RESET    = 32'h00008000;
-localparam [3:0]  AHS_TF_CAND_MAX_RESET  = 4'd8;
+localparam [3:0]  AHS_TF_CAND_MAX_RESET  = 4'd15;
