@@ -47,11 +47,17 @@ packs tracks and markers into the packet.
 ================
 
 The receiver (ahs_tf_slice_rx) writes each accepted beat into an input FIFO
-of eight entries (``AHS_TF_IN_DEPTH``), with a flag that records a clear
+of sixteen entries (``AHS_TF_IN_DEPTH``), with a flag that records a clear
 ENABLE since the last accepted header. ``s_axis_tready`` is the FIFO's
 not-full, gated by the hold of section 9.4 of the Track Finder Interface
 Specification. The head beat is checked and unpacked in place, so a full
-data beat stays at the head for four clocks.
+data beat stays at the head for four clocks. The FIFO is two RAM wrappers of
+half an entry each, within the flop-array limit of synthesis.
+
+Sixteen entries hold about four slices of the use-case-1 load. Eight held
+two, and at the reset CAND_MAX of 15 a burst of candidate-rich steps kept
+the slots in use long enough to hold the input off 6.0 % of clocks in the
+rate test, against 1.9 % with sixteen.
 
 The six checks of section 3.2 of the specification are evaluated on the head
 beat in parallel and reported by priority, once per beat. A header inside a
@@ -401,7 +407,7 @@ Window fields           12H entries of 35 bits       384 entries
 Entry banks             24 RAMs of H/2 x 75 bits     24 x 16 entries
 Seed record             6H + 5 log2 H + 31 bits      248 bits, 16 in FIFO
 Output FIFO             OUT_DEPTH x 184 bits         64 entries
-Input FIFO              8 x 292 bits                 8 entries
+Input FIFO              16 x 292 bits                16 entries
 ======================= ============================ ======================
 
 13 Reset

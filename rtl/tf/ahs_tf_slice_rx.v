@@ -40,6 +40,7 @@ module ahs_tf_slice_rx (
     localparam LANES      = 2;
     localparam PTR_W      = $clog2(AHS_TF_IN_DEPTH);
     localparam ENTRY_W    = AHS_TF_DATA_W + AHS_TF_KEEP_W + AHS_TF_USER_W + 2;
+    localparam LOW_W      = ENTRY_W / 2;
     localparam BEATS_W    = AHS_TF_COUNT_W - 3;
     localparam WORDS_W    = 4;
     localparam PAIR_W     = 2;
@@ -126,16 +127,30 @@ module ahs_tf_slice_rx (
 
     assign fifo_wr_data = {in_disabled, s_axis_tlast, s_axis_tuser, s_axis_tkeep, s_axis_tdata};
 
+    // Two RAMs of half the entry each keep every array within the size that
+    // synthesis takes as flops
     ahs_dc_ram #(
         .DEPTH(AHS_TF_IN_DEPTH),
-        .WIDTH(ENTRY_W)
-    ) u_fifo_ram (
+        .WIDTH(LOW_W)
+    ) u_fifo_ram_low (
         .wr_clk (clk),
         .wr_en  (in_take),
         .wr_addr(fifo_wr_ptr_q),
-        .wr_data(fifo_wr_data),
+        .wr_data(fifo_wr_data[LOW_W-1:0]),
         .rd_addr(fifo_rd_ptr_q),
-        .rd_data(fifo_rd_data)
+        .rd_data(fifo_rd_data[LOW_W-1:0])
+    );
+
+    ahs_dc_ram #(
+        .DEPTH(AHS_TF_IN_DEPTH),
+        .WIDTH(ENTRY_W - LOW_W)
+    ) u_fifo_ram_high (
+        .wr_clk (clk),
+        .wr_en  (in_take),
+        .wr_addr(fifo_wr_ptr_q),
+        .wr_data(fifo_wr_data[ENTRY_W-1:LOW_W]),
+        .rd_addr(fifo_rd_ptr_q),
+        .rd_data(fifo_rd_data[ENTRY_W-1:LOW_W])
     );
 
     always @(posedge clk or negedge rst_n) begin

@@ -23,7 +23,7 @@ module ahs_tf_slice_rx_chk (
     input wire         rx_discard,
     input wire [  5:0] rx_fmt_error,
     input wire         rx_idle,
-    input wire [  3:0] fifo_level,
+    input wire [  4:0] fifo_level,
     input wire         fifo_push,
     input wire         fifo_pop,
     input wire         input_held
@@ -31,7 +31,7 @@ module ahs_tf_slice_rx_chk (
 
     `include "ahs_tf_defs.vh"
 
-    localparam [3:0] DEPTH = AHS_TF_IN_DEPTH;
+    localparam [4:0] DEPTH = AHS_TF_IN_DEPTH;
 
     wire  in_fire = s_axis_tvalid && s_axis_tready;
     wire  any_hit = (rx_hit_valid != 2'b00);
@@ -87,7 +87,7 @@ module ahs_tf_slice_rx_chk (
     else $error("input FIFO written while full");
 
     a_fifo_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_level != 4'd0)
+    assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_level != 5'd0)
     else $error("input FIFO read while empty");
 
     a_fifo_push_fire :
@@ -141,7 +141,7 @@ module ahs_tf_slice_rx_chk (
 
     a_idle_quiet :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rx_idle |-> !cfg_enable && !slice_open && (fifo_level == 4'd0) && !s_axis_tready)
+        rx_idle |-> !cfg_enable && !slice_open && (fifo_level == 5'd0) && !s_axis_tready)
     else $error("idle with work left");
 
 endmodule
