@@ -195,11 +195,18 @@ module ahs_tf_hit_store #(
     // A slot freed at this edge counts as free, because a start that the
     // receiver issues now reaches the store only after the geometry stages
     wire [SLOTS-1:0] slot_open = slot_free | slot_release;
+    reg  [      2:0] free_count;
 
-    assign st_slots_free = {2'b00, slot_open[0]} + {2'b00, slot_open[1]} + {2'b00, slot_open[2]}
-        + {2'b00, slot_open[3]};
-    assign loading = (state_q[load_slot_q] == SLOT_LOADING);
-    assign drained = &idle_history_q;
+    always @(*) begin
+        free_count = 3'd0;
+        for (s = 0; s < SLOTS; s = s + 1) begin
+            free_count = free_count + {2'b00, slot_open[s]};
+        end
+    end
+
+    assign st_slots_free  = free_count;
+    assign loading        = (state_q[load_slot_q] == SLOT_LOADING);
+    assign drained        = &idle_history_q;
     assign start_adjacent = gs_start_adjacent && pending_q[last_slot_q];
 
     // A step whose successor has not started yet keeps its slot pending.
