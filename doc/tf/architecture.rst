@@ -347,52 +347,115 @@ The latency target of section 13 of the specification runs from slice B's
 trailer entering at the input to the trailer of step B's packet leaving.
 The stages on that path are listed below. The fixed clocks are those of a
 step with no seed in an empty block with ``m_axis_tready`` high, 36 in all.
-The worst figures at load are those of the rate test's stimulus (seed 1, the
-use-case-1 load with noise at the reset register values), replayed per step
-through the timing of the four-slot loop.
+The budget column was drawn up before the four-slot RTL, by replaying the
+per-step work of the rate test's stimulus (seed 1, CAND_MAX 8, an input FIFO
+of eight beats) through the timing of the four-slot loop. The last column is
+the worst step of the rate test at the reset register values (CAND_MAX 15, an
+input FIFO of sixteen beats), measured by the loop probe (``make tf-loop``).
 
-================= ====== ========== =============================================
-Stage             Fixed  Worst at   Clocks added
-                         load
-================= ====== ========== =============================================
-Unpack            1      12         Two hit words per clock of the slice's own
-                                    data beats still in the input FIFO
-Geometry          3      3          Receiver output register and two lane
-                                    stages
-Commit            0      0          A slice committing into an empty queue is
-                                    offered to the scan in the same clock
-Queue wait        0      10         Scan records of earlier steps not yet
-                                    issued
-Scan              2      17         One record per seed of B - 1 and B,
-                                    between the header and trailer records
-Enumeration       2      70         Two scan stages to the enumerator, the
-                                    items of earlier steps still ahead of it,
-                                    and the step's own candidates beyond its
-                                    seeds
-Entry read        2      2          Bank read and ``fi_*`` register
-Fit               24     24         Fixed pipeline
-Output            2      2          Output FIFO write and output register
-================= ====== ========== =============================================
+================= ====== ======== ======== =====================================
+Stage             Fixed  Budget   Worst    Clocks added
+                         worst    step
+================= ====== ======== ======== =====================================
+Unpack            1      12       52       The slice's own data beats, two hit
+                                           words per clock, and the wait of its
+                                           header for a free slot
+Geometry          3      3        3        Receiver output register and two
+                                           lane stages
+Commit            0      0        0        A slice committing into an empty
+                                           queue is offered to the scan in the
+                                           same clock
+Queue wait        0      10       1        Scan records of earlier steps not
+                                           yet issued
+Scan              2      17       12       One record per seed of B - 1 and B,
+                                           between the header and trailer
+                                           records
+Enumeration       2      70       95       Two scan stages to the enumerator,
+                                           the items of earlier steps still
+                                           ahead of it, and the step's own
+                                           candidates beyond its seeds
+Entry read        2      2        2        Bank read and ``fi_*`` register
+Fit               24     24       24       Fixed pipeline
+Output            2      2        2        Output FIFO write and output register
+Total             36     114      191      Target 128
+================= ====== ======== ======== =====================================
 
-The worst figures of the stages do not fall on one step. The worst step of
-the replay follows two steps of 47 and 33 enumerator items. Its latency is 3
-clocks of unpacking, 3 of geometry, 3 of queue wait, 77 from the take to its
-trailer marker (8 scan records, then the items still ahead in the
-enumerator) and 28 to the output, 114 clocks against the target of 128. The mean is 47 clocks. The queue wait stays small
-because the scan takes a step right after the trailer record of the one
-before and needs 8.4 records per step on average, against 14.4 clocks per
-slice. The enumerator, at one item per clock and 9.0 items per step, is where
-bursts of candidates wait. The latency target therefore limits the
-candidates that a burst of steps may carry, so the reset value of CAND_MAX
-is chosen against the rate test as well as the efficiency tests.
+The worst figures of the budget column do not fall on one step, and its
+total is that of the worst replayed step. The budget met the target at
+CAND_MAX 8, and the four-slot RTL at that setting measured 138 clocks
+(``make tf-test-top`` at commit da69c10), because the replay let each step's
+items follow the previous step's without a gap.
+At the reset CAND_MAX of 15 the target is missed. The worst step (step 287 of
+the run, B 784) is the last of five whose enumerator items were 34, 16, 37,
+62 and 18, 167 items in five bucket periods of 72 clocks. Its slice waited 52
+clocks to commit, because every slot was held by the steps ahead, and its
+trailer marker issued 95 clocks after its trailer record, behind the last 15
+items of step 285 and the 62 of step 286. The mean latency is 63.0 clocks.
 
-A step with more candidates than seeds is paced by the enumerator, and each
-further candidate adds a clock. The credit of an item sent on ``m_axis`` can
-be used again 30 clocks after the item issued, and that of a rejected
-candidate 27 clocks after, so any OUT_DEPTH of 32 or more lets the enumerator
-issue one item per clock while the output is ready.
+The enumerator issues one item per clock, which is the fit rate, so the
+latency of such a run is set by the number of candidates it carries, whatever
+the number of slots. Most of them are pairs of a real inner hit with noise
+hits inside the outer azimuth window, which is wide enough for the lowest
+transverse momentum. A window on the outer hit that depends on the inner hit
+of the pair would remove most of them, but it changes the candidate rule of
+section 6 of the specification and is not built.
 
-12 Parameters and Sizes
+The credit of an item sent on ``m_axis`` can be used again 30 clocks after
+the item issued, and that of a rejected candidate 27 clocks after, so any
+OUT_DEPTH of 32 or more lets the enumerator issue one item per clock while the
+output is ready.
+
+12 Slot Loop
+============
+
+The slot that slice B + 3 takes is freed when the trailer marker of step B
+issues, so each slot goes once around the loop below for every three steps,
+and the loop has three bucket periods (43.2 clocks at the use-case-1 load)
+for its parts. The means are those of the rate test at the reset register
+values, from the loop probe of the testbench (``make tf-loop``). The fixed
+clocks are those that no step avoids, and the reason for each is given
+below.
+
+=================== ===== ====== ================================================
+Part                Fixed Mean   Reason for the fixed clocks
+=================== ===== ====== ================================================
+Header start        0     0.00   The four-clock spacing of starts is gone. The
+spacing                          receiver counts its starts still on their way
+                                 to the store against the free slots (section 2)
+Start to store      3     3.00   The start travels with the hits through the
+                                 receiver's output register and the two
+                                 geometry stages, so the events keep their
+                                 order. The hits need those stages, so an
+                                 earlier start would not bring the commit
+                                 earlier
+Load                2     6.06   The header and the trailer take a clock each,
+                                 and the hits two per clock, which is the rate
+                                 of the two geometry lanes
+Commit to take      0     0.77   A slice committing into an empty queue is
+                                 offered in the same clock. The mean is the wait
+                                 for the scan
+Scan records        2     8.44   The header record carries the step's settings
+                                 and the trailer record ends the step at the
+                                 enumerator. The scan needs 8.4 of the 14.4
+                                 clocks per bucket
+Enumeration         2     11.68  The header and trailer markers take a clock
+                                 each at the fit's rate of one item per clock,
+                                 because each becomes a beat of the packet and
+                                 holds an output credit
+Trailer to release  1     14.43  The release follows the trailer marker of the
+                                 next step by one clock, after the entries of
+                                 that step's last candidate are read. The mean
+                                 is one step period, since an adjacent
+                                 successor reads the slot as B - 1
+=================== ===== ====== ================================================
+
+The header of a slice waited for a slot 2.03 clocks per step on average. The
+enumerator is the part of the loop that runs long: at the reset CAND_MAX of
+15 it issues 9.7 items per step against 14.4 clocks, and a run of steps with
+many noise pairs (93 enumerator clocks in the longest step) keeps every slot
+in use until it has passed.
+
+13 Parameters and Sizes
 =======================
 
 The parameters of section 1 of the specification set the sizes below. An
@@ -410,7 +473,7 @@ Output FIFO             OUT_DEPTH x 184 bits         64 entries
 Input FIFO              16 x 292 bits                16 entries
 ======================= ============================ ======================
 
-13 Reset
+14 Reset
 ========
 
 ``rst_n`` enters through the sorter's reset synchronizer, so each unit
@@ -422,7 +485,7 @@ table is zero, all slots are free, the credit count is OUT_DEPTH and
 ``m_axis_tvalid`` is low. A packet that was leaving is cut off (section 2.2
 of the specification).
 
-14 Bound Checkers
+15 Bound Checkers
 =================
 
 Each unit has a checker in rtl/tf/sva, bound into it and compiled into the
