@@ -329,6 +329,13 @@ $(TF_UNIT_DIR)/fit.verilator.log: $(TF_UNIT_BIN) FORCE
 tf-test-unit: $(TF_UNIT_DIR)/fit.sim.log $(TF_UNIT_DIR)/fit.verilator.log
 	@$(summary) tf-test-unit $(addsuffix .verdict,$^)
 
+# Rate test with the loop probe's clocks per step, in the four-state simulator
+.PHONY: tf-loop
+tf-loop: $(TF_SIM)/all.f
+	@mkdir -p $(TF_SIM)/loop
+	@$(call sim_run,$(TF_SIM)/all.f,tb_tf_top,$(SEED),+TEST=rate +SEED=$(SEED) +LOOP_STATS,$(TF_SIM)/loop/rate.log); \
+	  status=$$?; grep -E '^(rate|loop):' $(TF_SIM)/loop/rate.log && exit $$status
+
 # Verilator runs of the track finder, whose data its coverage merges
 TF_COVERAGE_LOGS = $(filter %.verilator.log %.verilator.rand.log,$(TF_TOP_RUNS) $(TF_RANDOM_RUNS)) \
                    $(TF_UNIT_DIR)/fit.verilator.log
