@@ -538,3 +538,59 @@ The fit unit test does not cover the following:
 The Verilator run takes about nine minutes, against 13 s in the four-state
 simulator. ``+CANDS`` and ``+SAT_REJECTS`` can shorten it where CI time
 matters.
+
+10 Loop Timing
+==============
+
+The loop probe (``dv/tf/probe/ahs_tf_loop_probe.sv``), which the testbench
+file list binds into ``ahs_tf_top``, times every step in each part of the
+slot loop and prints the means at the end of a run given ``+LOOP_STATS``.
+``make tf-loop`` runs the test ``rate`` with it in the four-state simulator.
+The figures below come from that run with seed 1 at four points of the
+design: the three-slot store (commit 9987dc3), the four-slot store at the
+former reset CAND_MAX of 8 (commit da69c10), the same with CAND_MAX reset to
+15 in a private copy of the definitions file, and the reset register values
+of commit c6780bf (CAND_MAX 15, an input FIFO of sixteen beats).
+
+The means per step are given below in clocks, with the worst step in
+parentheses. The two header figures are clocks per step in which a header
+waited at the head of the input FIFO.
+
+===================================== =========== =========== =========== ===========
+Part of the loop                      3 slots,    4 slots,    4 slots,    c6780bf,
+                                      CAND_MAX 8  CAND_MAX 8  CAND_MAX    reset
+                                                              15, FIFO 8  values
+===================================== =========== =========== =========== ===========
+Header wait for the start spacing     0.01        0.00        0.00        0.00
+Header wait for a free slot           4.64        1.01        2.03        2.03
+Start to store                        3.00 (3)    3.00 (3)    3.00 (3)    3.00 (3)
+Load, store start to commit           6.06 (14)   6.06 (14)   6.06 (14)   6.06 (14)
+Commit to take by the scan            0.47 (9)    0.46 (15)   0.77 (16)   0.77 (16)
+Scan records, take to trailer record  8.44 (17)   8.44 (17)   8.44 (17)   8.44 (17)
+Enumeration, header to trailer marker 11.45 (66)  11.13 (66)  11.68 (93)  11.68 (93)
+Trailer to release                    14.44 (78)  14.43 (81)  14.43 (108) 14.43 (108)
+===================================== =========== =========== =========== ===========
+
+The same runs give the rate figures below against the targets of section 13
+of the specification.
+
+===================================== =========== =========== =========== ===========
+Figure                                3 slots,    4 slots,    4 slots,    c6780bf,
+                                      CAND_MAX 8  CAND_MAX 8  CAND_MAX    reset
+                                                              15, FIFO 8  values
+===================================== =========== =========== =========== ===========
+Input held off (target 5 %)           21.01 %     1.44 %      5.99 %      1.91 %
+Backlog, clocks (none, at most 64)    85          31          84          53
+Worst latency (target 128 clocks)     126         138         170         191
+Mean latency                          64.6        56.1        61.3        63.0
+===================================== =========== =========== =========== ===========
+
+The start spacing cost nothing at this load, because slices are far longer
+than four clocks. With four slots the header's wait for a slot falls to a
+fifth, and the remaining waits come from runs of steps with many candidates,
+in which the enumerator works at one item per clock (its worst step takes 93
+clocks at CAND_MAX 15). The worst latency is set by such a run, and the
+deeper input FIFO, which keeps the hold-off under the target at CAND_MAX 15,
+lets those slices enter earlier and wait inside the block. Section 11 of the
+Track Finder Architecture gives the breakdown of the worst step.
+
