@@ -593,4 +593,3 @@ clocks at CAND_MAX 15). The worst latency is set by such a run, and the
 deeper input FIFO, which keeps the hold-off under the target at CAND_MAX 15,
 lets those slices enter earlier and wait inside the block. Section 11 of the
 Track Finder Architecture gives the breakdown of the worst step.
-
