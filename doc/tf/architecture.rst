@@ -197,9 +197,11 @@ vectors of 2H bits, numbered as in section 6.2 of the specification, with
 B - 1 masked when the step is not adjacent. The slot select is a four-way
 multiplexer per entry field, driven by one-hot copies of the step's two slot
 numbers that are registered at the take, so the select adds no decode and
-little fan-out delay in front of the compare. Stage 2 applies the exactly-once rule. For a seed of B - 1, an
-inner hit of B - 1 is kept only when an outer hit of B matches, and the outer
-vector of the first inner hit is limited to B when that hit lies in B - 1.
+little fan-out delay in front of the compare.
+
+Stage 2 applies the exactly-once rule. For a seed of B - 1, an inner hit of
+B - 1 is kept only when an outer hit of B matches, and the outer vector of the
+first inner hit is limited to B when that hit lies in B - 1.
 Stage 2 also counts the four halves of the vectors and forms the candidate
 count as the smaller of the pair count and CAND_MAX. A seed record with no
 candidate is dropped there. The others enter a 16-entry record FIFO, or go
