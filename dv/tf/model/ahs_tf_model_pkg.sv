@@ -82,7 +82,7 @@ package ahs_tf_model_pkg;
     s.wz_out    = 4096;
     s.kappa_max = 64'h000D_0000;
     s.dz_max    = 64'h0000_8000;
-    s.cand_max  = 8;
+    s.cand_max  = 15;
     s.charge    = 0;
     return s;
   endfunction

@@ -824,7 +824,7 @@ task automatic corner_credits();
   sink_stall = 1'b0;
   wait_source();
   wait_packets();
-  reg_write(R_CAND_MAX, 8);
+  reg_write(R_CAND_MAX, settings_reset().cand_max);
 endtask
 
 task automatic test_corners();

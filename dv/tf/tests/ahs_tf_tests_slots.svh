@@ -75,10 +75,18 @@ task automatic hold_heavy(input int lights);
   repeat (lights) send_light();
 endtask
 
-// Input beats are no longer taken; the input FIFO is given time to fill first
+// Input beats are no longer taken. Light slices are added until one waits at
+// the input, so that the check does not depend on the input FIFO's depth.
 task automatic check_input_stopped(input string what);
   longint beats0;
+  int     added;
   repeat (300) @(negedge clk);
+  added = 0;
+  while (!(s_axis_tvalid === 1'b1 && s_axis_tready === 1'b0) && added < 30) begin
+    send_light();
+    added++;
+    repeat (40) @(negedge clk);
+  end
   beats0 = in_beats;
   repeat (500) @(negedge clk);
   check(in_beats == beats0, $sformatf("%s: %0d input beats taken with every slot in use", what, in_beats - beats0));
@@ -361,10 +369,12 @@ endtask
 // ============================================================================
 task automatic test_slots_nonadjacent();
   int packets0;
+  int slices0;
   start();
   reg_write(R_CAND_MAX, 15);
   for (int round = 0; round < 3; round++) begin
     packets0 = packets_checked;
+    slices0  = slices_built;
     case (round)
       0: pending_skip = skip_buckets(3);
       1: begin
@@ -379,8 +389,9 @@ task automatic test_slots_nonadjacent();
     release_output(1000);
     wait_source();
     wait_packets();
-    check(packets_checked - packets0 == 8,
-          $sformatf("round %0d: %0d packets in step order, expected 8", round, packets_checked - packets0));
+    check(packets_checked - packets0 == slices_built - slices0 - ((round == 2) ? 1 : 0),
+          $sformatf("round %0d: %0d packets in step order, expected %0d", round, packets_checked - packets0,
+                    slices_built - slices0 - ((round == 2) ? 1 : 0)));
     settle($sformatf("slots_nonadjacent round %0d", round));
   end
   print_figures("slots_nonadjacent");
