@@ -221,9 +221,8 @@ TF_END_TESTS := rate corners
 
 # Failing tests kept in the suite; each one is listed in the README, as test,
 # test:simulator or, at an end build, test:build. rate_target misses the
-# latency target, and efficiency_noise loses tracks to cap drops at the reset
-# CAND_MAX.
-TF_KNOWN_FAIL := rate_target efficiency_noise
+# latency target.
+TF_KNOWN_FAIL := rate_target
 
 TF_SIM       = $(BUILD)/tf
 TF_SOURCES   = $(shell cat $(TF_RTL_F) $(TF_TB_F) | grep -v '^+') $(TF_SVA) $(wildcard dv/tf/tests/*.svh)
