@@ -81,6 +81,9 @@ module ahs_ctrl_status #(
     localparam QUOTA_W       = 7;
     localparam FILL_W        = 10;
     localparam FIELD_W       = AHS_MASK_W;
+    localparam INC_W         = 2;
+    localparam STAT_LOW_W    = 8;
+    localparam STAT_HIGH_W   = REG_W - STAT_LOW_W;
     // verilog_format: on
 
     // 4 x BUCKETS - 36 is negative below 16 buckets; the limit is then 0.
@@ -131,16 +134,6 @@ module ahs_ctrl_status #(
     localparam [1:0] STATE_RESPOND = 2'd2;
     localparam [1:0] STATE_BRIDGE  = 2'd3;
     // verilog_format: on
-
-    function [REG_W-1:0] add_saturate;
-        input [REG_W-1:0] count;
-        input [1:0] increment;
-        reg [REG_W:0] sum;
-        begin
-            sum          = {1'b0, count} + {{(REG_W - 1) {1'b0}}, increment};
-            add_saturate = sum[REG_W] ? {REG_W{1'b1}} : sum[REG_W-1:0];
-        end
-    endfunction
 
     // ------------------------------------------------------------------------
     // Address decode
@@ -466,6 +459,11 @@ module ahs_ctrl_status #(
     // Events are registered once before the counters. Late has two sources,
     // so its increment can be 2. A clear restarts a counter at the
     // increment of the same cycle.
+    //
+    // Each counter is split after bit 7, because one 32-bit add from the
+    // event flops missed the sort clock. An event passes only the low adder,
+    // and its carry selects the upper bits plus one, which are computed from
+    // the counter flops alone.
     reg [             LINKS-1:0] ev_masked_q;
     reg [             LINKS-1:0] ev_range_q;
     reg [             LINKS-1:0] ev_late_ext_q;
@@ -501,7 +499,7 @@ module ahs_ctrl_status #(
     genvar cause;
     generate
         for (link = 0; link < LINKS; link = link + 1) begin : g_stat_link
-            wire [CAUSES*2-1:0] increment;
+            wire [CAUSES*INC_W-1:0] increment;
 
             assign increment[SLOT_MASKED*2+:2] = {1'b0, ev_masked_q[link]};
             assign increment[SLOT_RANGE*2+:2] = {1'b0, ev_range_q[link]};
@@ -513,15 +511,35 @@ module ahs_ctrl_status #(
 
             for (cause = 0; cause < CAUSES; cause = cause + 1) begin : g_cause
                 localparam BASE = (link * CAUSES + cause) * REG_W;
+                localparam HIGH_BASE = BASE + STAT_LOW_W;
+
+                wire [      INC_W-1:0] stat_increment;
+                wire [   STAT_LOW_W:0] stat_low_sum;
+                wire [STAT_HIGH_W-1:0] stat_high;
+                wire [STAT_HIGH_W-1:0] stat_high_next;
+                wire                   stat_carry;
+                wire                   stat_overflow;
+
+                assign stat_increment = increment[cause*INC_W+:INC_W];
+                assign stat_low_sum = {1'b0, stat_q[BASE+:STAT_LOW_W]} +
+                    {{(STAT_LOW_W - INC_W + 1) {1'b0}}, stat_increment};
+                assign stat_high = stat_q[HIGH_BASE+:STAT_HIGH_W];
+                assign stat_high_next = stat_high + 1'b1;
+                assign stat_carry = stat_low_sum[STAT_LOW_W];
+                assign stat_overflow = stat_carry && (&stat_high);
 
                 always @(posedge clk or negedge rst_n) begin
                     if (!rst_n) begin
                         stat_q[BASE+:REG_W] <= {REG_W{1'b0}};
                     end else if (stat_clear_q[link]) begin
-                        stat_q[BASE+:REG_W] <= {{(REG_W - 2) {1'b0}}, increment[cause*2+:2]};
+                        stat_q[BASE+:REG_W] <= {{(REG_W - INC_W) {1'b0}}, stat_increment};
+                    end else if (stat_overflow) begin
+                        stat_q[BASE+:REG_W] <= {REG_W{1'b1}};
                     end else begin
-                        stat_q[BASE+:REG_W] <=
-                            add_saturate(stat_q[BASE+:REG_W], increment[cause*2+:2]);
+                        stat_q[BASE+:STAT_LOW_W] <= stat_low_sum[STAT_LOW_W-1:0];
+                        if (stat_carry) begin
+                            stat_q[HIGH_BASE+:STAT_HIGH_W] <= stat_high_next;
+                        end
                     end
                 end
             end

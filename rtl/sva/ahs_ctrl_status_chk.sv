@@ -5,7 +5,8 @@
 // asynchronously; both uses are intended.
 /* verilator lint_off SYNCASYNCNET */
 module ahs_ctrl_status_chk #(
-    parameter LINKS = 12
+    parameter LINKS  = 12,
+    parameter CAUSES = 7
 ) (
     input wire        clk,
     input wire        rst_n,
@@ -25,7 +26,19 @@ module ahs_ctrl_status_chk #(
     input wire [31:0] br_wdata,
     input wire [ 3:0] br_strb,
     input wire        br_idle,
-    input wire [ 1:0] apb_state
+    input wire [ 1:0] apb_state,
+
+    // statistics
+    input wire [          LINKS-1:0] stat_clear_q,
+    input wire [          LINKS-1:0] ev_masked_q,
+    input wire [          LINKS-1:0] ev_range_q,
+    input wire [          LINKS-1:0] ev_late_ext_q,
+    input wire [          LINKS-1:0] ev_late_rtr_q,
+    input wire [          LINKS-1:0] ev_early_q,
+    input wire [          LINKS-1:0] ev_quota_q,
+    input wire [          LINKS-1:0] ev_overflow_q,
+    input wire [          LINKS-1:0] ev_stored_q,
+    input wire [LINKS*CAUSES*32-1:0] stat_q
 );
 
     // A setup phase counts only when sampled out of reset.
@@ -119,10 +132,55 @@ module ahs_ctrl_status_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(apb_state))
     else $error("APB state unknown");
 
+    // ------------------------------------------------------------------------
+    // Statistics counters
+    // ------------------------------------------------------------------------
+    function automatic logic [31:0] counter_step(input logic [31:0] count,
+                                                 input logic [1:0] increment, input logic clear);
+        logic [32:0] sum;
+        sum = {1'b0, count} + {31'd0, increment};
+        if (clear) return {30'd0, increment};
+        return sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+    endfunction
+
+    for (genvar link = 0; link < LINKS; link++) begin : g_stat_link
+        wire [CAUSES*2-1:0] increment = {
+            {1'b0, ev_stored_q[link]},
+            {1'b0, ev_overflow_q[link]},
+            {1'b0, ev_quota_q[link]},
+            {1'b0, ev_early_q[link]},
+            {1'b0, ev_late_ext_q[link]} + {1'b0, ev_late_rtr_q[link]},
+            {1'b0, ev_range_q[link]},
+            {1'b0, ev_masked_q[link]}
+        };
+
+        // Expected values are registered, because a $past of a function
+        // argument was sampled wrongly by Verilator.
+        for (genvar cause = 0; cause < CAUSES; cause++) begin : g_cause
+            localparam int BASE = (link * CAUSES + cause) * 32;
+
+            logic [31:0] expected_q;
+            logic        expected_valid_q;
+
+            always_ff @(posedge clk) begin
+                expected_q <= counter_step(
+                    stat_q[BASE+:32], increment[cause*2+:2], stat_clear_q[link]
+                );
+                expected_valid_q <= rst_n;
+            end
+
+            a_counter_step :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                expected_valid_q |-> stat_q[BASE+:32] == expected_q)
+            else $error("statistics counter %0d of link %0d stepped wrongly", cause, link);
+        end
+    end
+
 endmodule
 
 bind ahs_ctrl_status ahs_ctrl_status_chk #(
-    .LINKS(LINKS)
+    .LINKS (LINKS),
+    .CAUSES(CAUSES)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -142,5 +200,15 @@ bind ahs_ctrl_status ahs_ctrl_status_chk #(
     .br_wdata     (br_wdata),
     .br_strb      (br_strb),
     .br_idle      (br_idle),
-    .apb_state    (apb_state)
+    .apb_state    (apb_state),
+    .stat_clear_q (stat_clear_q),
+    .ev_masked_q  (ev_masked_q),
+    .ev_range_q   (ev_range_q),
+    .ev_late_ext_q(ev_late_ext_q),
+    .ev_late_rtr_q(ev_late_rtr_q),
+    .ev_early_q   (ev_early_q),
+    .ev_quota_q   (ev_quota_q),
+    .ev_overflow_q(ev_overflow_q),
+    .ev_stored_q  (ev_stored_q),
+    .stat_q       (stat_q)
 );
