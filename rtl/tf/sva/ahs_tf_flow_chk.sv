@@ -1,5 +1,5 @@
 // ============================================================================
-// ahs_tf_flow_chk.sv : credit, step order and progress assertions
+// ahs_tf_flow_chk.sv : credit, order, progress and ownership assertions
 // ============================================================================
 // The properties of the output proofs, on the whole block. Nets of the
 // enumerator, the fit and the output unit are reached from the top.
@@ -26,7 +26,16 @@ module ahs_tf_flow_chk #(
     input wire                       m_axis_tready,
     input wire [               29:0] beat_seq,
     input wire                       beat_header,
-    input wire                       beat_trailer
+    input wire                       beat_trailer,
+    input wire                       record_load,
+    input wire                       record_track,
+    input wire [                3:0] record_count,
+    input wire                       fire_pair,
+    input wire                       record_end,
+    input wire [               11:0] slot_states,
+    input wire [                3:0] slot_release,
+    input wire [                3:0] slot_adjacent,
+    input wire [                7:0] slot_prev
 );
 
     // A trailer marker meets at most the fit, the FIFO and the output
@@ -97,6 +106,36 @@ module ahs_tf_flow_chk #(
     wire trailer_late = (trailer_queue.size() != 0) && (ready_clocks - trailer_queue[0] > LIMIT);
 
     // ------------------------------------------------------------------------
+    // Pairs of a seed record, and slots waiting with an adjacent successor
+    // ------------------------------------------------------------------------
+    logic [3:0] record_count_q;
+    logic [3:0] record_pairs_q;
+    logic [3:0] waiting_prev;
+    integer     slot;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            record_count_q <= '0;
+            record_pairs_q <= '0;
+        end else if (record_load) begin
+            record_count_q <= record_track ? record_count : 4'd0;
+            record_pairs_q <= '0;
+        end else if (fire_pair) begin
+            record_pairs_q <= record_pairs_q + 4'd1;
+        end
+    end
+
+    // A loading or complete slice reads the slot before it once its step runs
+    always_comb begin
+        waiting_prev = '0;
+        for (slot = 0; slot < 4; slot = slot + 1) begin
+            if (((slot_states[3*slot+:3] == 3'd1) || (slot_states[3*slot+:3] == 3'd2)) && slot_adjacent[slot]) begin
+                waiting_prev[slot_prev[2*slot+:2]] = 1'b1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Assertions
     // ------------------------------------------------------------------------
     a_credit_balance :
@@ -114,6 +153,14 @@ module ahs_tf_flow_chk #(
     a_trailer_progress :
     assert property (@(posedge clk) disable iff (!rst_n) !trailer_late)
     else $error("trailer marker not sent within its bound of ready clocks");
+
+    a_record_pairs :
+    assert property (@(posedge clk) disable iff (!rst_n) record_end |-> record_pairs_q + 4'd1 == record_count_q)
+    else $error("seed record issued a number of pairs other than its candidate count");
+
+    a_waiting_prev_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) (slot_release & waiting_prev) == 4'd0)
+    else $error("slot freed while an adjacent slice that follows it waits");
 
 endmodule
 
@@ -139,5 +186,15 @@ bind ahs_tf_top ahs_tf_flow_chk #(
     .m_axis_tready (m_axis_tready),
     .beat_seq      (m_axis_tdata[125:96]),
     .beat_header   (m_axis_tuser == 2'd1),
-    .beat_trailer  (m_axis_tuser == 2'd2)
+    .beat_trailer  (m_axis_tuser == 2'd2),
+    .record_load   (u_pair_enum.load),
+    .record_track  (u_pair_enum.sr_kind == 2'd0),
+    .record_count  (u_pair_enum.sr_count),
+    .fire_pair     (u_pair_enum.fire_pair),
+    .record_end    (u_pair_enum.fire_pair && u_pair_enum.last_item),
+    .slot_states   ({u_hit_store.state_q[3], u_hit_store.state_q[2], u_hit_store.state_q[1], u_hit_store.state_q[0]}),
+    .slot_release  (u_hit_store.slot_release),
+    .slot_adjacent (u_hit_store.adjacent_q),
+    .slot_prev     ({u_hit_store.prev_slot_q[3], u_hit_store.prev_slot_q[2], u_hit_store.prev_slot_q[1],
+                     u_hit_store.prev_slot_q[0]})
 );
