@@ -41,6 +41,10 @@ module tb_chain;
   logic link_rst_n = 1'b1;
   logic sort_rst_n = 1'b1;
 
+  // The sorter's sort-domain pin follows sort_rst_n, and can be pulled low alone
+  logic sorter_reset = 1'b0;
+  wire  sorter_sort_rst_n = sort_rst_n & ~sorter_reset;
+
   always #(LINK_HALF) link_clk = ~link_clk;
   always #(SORT_HALF) sort_clk = ~sort_clk;
 
@@ -100,7 +104,7 @@ module tb_chain;
       .run_cmd      (run_cmd),
       .run_active   (run_active),
       .sort_clk     (sort_clk),
-      .sort_rst_n   (sort_rst_n),
+      .sort_rst_n   (sorter_sort_rst_n),
       .apb_psel     (sort_psel),
       .apb_penable  (sort_penable),
       .apb_pwrite   (sort_pwrite),
@@ -233,7 +237,7 @@ module tb_chain;
       .LINKS(LINKS)
   ) u_slice_monitor (
       .clk      (sort_clk),
-      .rst_pin_n(sort_rst_n),
+      .rst_pin_n(sorter_sort_rst_n),
       .seed     (seed),
       .tvalid   (monitor_valid),
       .tready   (monitor_ready),
@@ -301,6 +305,12 @@ module tb_chain;
   int     tracks_checked;
   int     accuracy_applied;
   int     mismatch_reports;
+
+  // Resets in mid-traffic, and the steps and packets they cost
+  int     finder_resets;
+  int     sorter_resets;
+  int     steps_before_reset;
+  int     packets_lost;
   bit     found[string];
   int     triple_count[string];
   tf_step step_of[string];
@@ -559,7 +569,7 @@ module tb_chain;
   always @(posedge link_clk) begin
     bit busy;
     bit low;
-    busy = (run_cmd_ready !== 1'b1) && link_rst_n && sort_rst_n;
+    busy = (run_cmd_ready !== 1'b1) && link_rst_n && sorter_sort_rst_n;
     if (busy && !cmd_busy_q) cmd_busy_from.push_back(link_edge_at($time));
     if (!busy && cmd_busy_q) cmd_busy_to.push_back(link_edge_at($time));
     cmd_busy_q = busy;
@@ -639,23 +649,28 @@ module tb_chain;
   // ==========================================================================
   // Sorter statistics against its model
   // ==========================================================================
-  task automatic check_sorter_stats();
+  // After a sort-domain reset the sort counters restart and the link-side
+  // ones do not, so only the sort side is compared
+  task automatic check_sorter_stats(input bit link_side = 1'b1);
     bit [31:0] v[16];
     longint    sort_sum;
     for (int l = 0; l < LINKS; l++) begin
       for (int c = 0; c < 16; c++) sort_read(12'(AHS_REG_STAT_BASE + 64 * l + 4 * c), v[c]);
       sort_sum = 0;
       for (int c = 9; c < 16; c++) sort_sum += v[c];
-      check(longint'(v[0]) - v[1] - v[2] - v[3] - v[4] == sort_sum,
-            $sformatf("link %0d: HITS_IN %0d less link drops differs from the sort counters' sum %0d", l, v[0],
-                      sort_sum));
-      for (int c = 0; c < 9; c++) begin
-        if (c == 6) continue;
-        check(v[c] >= link_lo[l][c] && v[c] <= link_hi[l][c],
-              $sformatf("link %0d counter %0d is %0d, model %0d to %0d", l, c, v[c], link_lo[l][c],
-                        link_hi[l][c]));
+      if (link_side) begin
+        check(longint'(v[0]) - v[1] - v[2] - v[3] - v[4] == sort_sum,
+              $sformatf("link %0d: HITS_IN %0d less link drops differs from the sort counters' sum %0d", l, v[0],
+                        sort_sum));
+        for (int c = 0; c < 9; c++) begin
+          if (c == 6) continue;
+          check(v[c] >= link_lo[l][c] && v[c] <= link_hi[l][c],
+                $sformatf("link %0d counter %0d is %0d, model %0d to %0d", l, c, v[c], link_lo[l][c],
+                          link_hi[l][c]));
+        end
+        check(longint'(v[6]) == bfm_symbols[l], $sformatf("link %0d SYMBOL %0d, sent %0d", l, v[6],
+                                                          bfm_symbols[l]));
       end
-      check(longint'(v[6]) == bfm_symbols[l], $sformatf("link %0d SYMBOL %0d, sent %0d", l, v[6], bfm_symbols[l]));
       check(longint'(v[15]) == out_per_link_rst[l],
             $sformatf("link %0d STORED %0d, output %0d", l, v[15], out_per_link_rst[l]));
       for (int c = 9; c < 15; c++) begin
@@ -830,7 +845,7 @@ module tb_chain;
                  miss_name(kind), triple, tracks[i].bucket[0], tracks[i].bucket[1], tracks[i].bucket[2],
                  miss_place + 1, miss_pairs);
       end
-      check(kind != MISS_UNKNOWN && (kind != MISS_STEP || finder_resets > 0),
+      check(kind != MISS_UNKNOWN && (kind != MISS_STEP || finder_resets + sorter_resets > 0),
             $sformatf("delivered track %s not found, %s", triple, miss_name(kind)));
     end
 
@@ -844,9 +859,23 @@ module tb_chain;
   // ==========================================================================
   // Finder reset in mid-traffic
   // ==========================================================================
-  int finder_resets;
-  int steps_before_reset;
-  int packets_lost;
+
+  // A sort-domain reset of the sorter alone cuts the slice on its output;
+  // the bookkeeping is that of the sorter's own testbench
+  task automatic sorter_reset_pulse(input int clocks);
+    @(negedge sort_clk);
+    sort_reset_on.push_back($time);
+    sorter_reset = 1'b1;
+    sorter_resets++;
+    repeat (clocks) @(negedge sort_clk);
+    sorter_reset = 1'b0;
+    sort_reset_off.push_back($time);
+    hdr_epochs.delete();
+    hdr_epochs.push_back(epoch_now());
+    seq_relax = 1'b1;
+    sort_write(AHS_REG_LATENESS, LATENESS);
+    $display("[%0t] sorter reset %0d: pin low %0d clocks", $time, sorter_resets, clocks);
+  endtask
 
   // Steps taken before the reset and packets that never left are kept apart,
   // and the finder is set up again from the first clock after the pin rises,
@@ -872,7 +901,7 @@ module tb_chain;
   // ==========================================================================
   // The chained run
   // ==========================================================================
-  task automatic test_chain(input real track_ready, input int resets = 0);
+  task automatic test_chain(input real track_ready, input int resets = 0, input bit sorter_side = 1'b0);
     int        traffic_us;
     longint    waited;
     int        quiet;
@@ -911,7 +940,8 @@ module tb_chain;
     run_window = 1'b1;
     for (int r = 0; r < resets; r++) begin
       #((longint'(traffic_us) * 1000000 - longint'(LATENESS) * LINK_PERIOD) / (resets + 1));
-      finder_reset_pulse(2 + 7 * r);
+      if (sorter_side) sorter_reset_pulse(2 + 7 * r);
+      else finder_reset_pulse(2 + 7 * r);
     end
     #((longint'(traffic_us) * 1000000 - longint'(LATENESS) * LINK_PERIOD) / (resets + 1));
     $display("[%0t] traffic: %0d hits in %0d us, %0d tracks", $time, hit_log.size(), traffic_us, tracks.size());
@@ -943,7 +973,7 @@ module tb_chain;
 
     // Sorter: output against its model, trailers and statistics
     run_model();
-    check_sorter_stats();
+    check_sorter_stats(sorter_resets == 0);
     sort_read(AHS_REG_STATUS, value);
     check(value[AHS_STATUS_RUNNING] == 1'b0, "sorter still running after DRAIN");
 
@@ -954,8 +984,8 @@ module tb_chain;
           steps_before_reset + model.steps + 2 * finder_resets >= slice_log.size(),
           $sformatf("finder took %0d steps of %0d slices across %0d resets", steps_before_reset + model.steps,
                     slice_log.size(), finder_resets));
-    check(model.fmt_events <= finder_resets, $sformatf("%0d sorter slices failed the finder's format checks",
-                                                       model.fmt_events));
+    check(model.fmt_events <= finder_resets + sorter_resets,
+          $sformatf("%0d sorter slices failed the finder's format checks", model.fmt_events));
     check(packets_checked == steps_before_reset + model.steps - packets_lost,
           $sformatf("%0d packets for %0d steps, %0d lost in resets", packets_checked,
                     steps_before_reset + model.steps, packets_lost));
@@ -995,6 +1025,7 @@ module tb_chain;
       "chain":    test_chain(1.0);
       "chain_bp": test_chain(0.25);
       "chain_reset": test_chain(1.0, 2);
+      "chain_reset_sorter": test_chain(1.0, 2, 1'b1);
       default:    check(1'b0, $sformatf("no test named %s", test_name));
     endcase
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
