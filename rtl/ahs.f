@@ -18,5 +18,6 @@ rtl/ahs_seq_time.v
 rtl/ahs_seq_read.v
 rtl/ahs_readout_seq.v
 rtl/ahs_slice_packer.v
+rtl/ahs_apb_slave.v
 rtl/ahs_ctrl_status.v
 rtl/ahs_top.v

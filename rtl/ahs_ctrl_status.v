@@ -127,14 +127,6 @@ module ahs_ctrl_status #(
     localparam SLOT_STORED   = 6;
     // verilog_format: on
 
-    // APB sequencer states
-    // verilog_format: off
-    localparam [1:0] STATE_IDLE    = 2'd0;
-    localparam [1:0] STATE_READ    = 2'd1;
-    localparam [1:0] STATE_RESPOND = 2'd2;
-    localparam [1:0] STATE_BRIDGE  = 2'd3;
-    // verilog_format: on
-
     // ------------------------------------------------------------------------
     // Address decode
     // ------------------------------------------------------------------------
@@ -171,18 +163,14 @@ module ahs_ctrl_status #(
     // ------------------------------------------------------------------------
     // APB transfer sequencing
     // ------------------------------------------------------------------------
-    // A sort write answers in the first access cycle, a sort read in the
-    // second. A link access launches the bridge in the setup cycle. An access
-    // phase seen without its setup phase can only follow a sort reset that
-    // cut a transfer short, so a link access there ends with PSLVERR instead
-    // of being sent again.
-    reg  [      1:0] apb_state;
-    reg  [     11:0] access_addr;
-    reg              access_write;
-    reg              access_mapped;
-    reg              pready_q;
-    reg              pslverr_q;
-    reg  [REG_W-1:0] prdata_q;
+    // Sort-domain registers answer locally and link-domain registers through
+    // the bridge, which is refused while the link domain is in reset.
+    wire [     11:2] access_word;
+    wire [     11:0] access_addr;
+    wire             access_write;
+    wire             access_mapped;
+    wire             reg_write;
+    wire [      1:0] apb_state;
     reg  [REG_W-1:0] read_value;
     reg              br_req_q;
     reg              br_write_q;
@@ -194,84 +182,36 @@ module ahs_ctrl_status #(
     wire             br_ack_sync;
     wire             br_idle;
     wire             link_blocked;
-    wire             apb_start;
     wire             br_launch;
-    wire             br_abort;
-    wire             br_done;
-    wire             reg_write;
-    wire             access_phase;
 
-    assign access_phase = apb_psel && apb_penable;
     assign br_idle = (br_ack_sync == br_req_q);
     assign link_blocked = link_in_reset || xing_hold;
-    assign apb_start = (apb_state == STATE_IDLE) && apb_psel;
-    assign br_launch = apb_start && decode_bridge && !apb_penable && !link_blocked && br_idle;
-    assign br_abort = (apb_state == STATE_BRIDGE) && link_blocked;
-    assign br_done = (apb_state == STATE_BRIDGE) && !link_blocked && br_idle;
-    assign reg_write    = (apb_state == STATE_RESPOND) && access_phase && access_write && access_mapped;
+    assign access_addr = {access_word, 2'b00};
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            apb_state     <= STATE_IDLE;
-            access_addr   <= 12'd0;
-            access_write  <= 1'b0;
-            access_mapped <= 1'b0;
-            pready_q      <= 1'b0;
-            pslverr_q     <= 1'b0;
-            prdata_q      <= {REG_W{1'b0}};
-        end else begin
-            case (apb_state)
-                STATE_IDLE: begin
-                    if (apb_start) begin
-                        access_addr   <= {apb_paddr[11:2], 2'b00};
-                        access_write  <= apb_pwrite;
-                        access_mapped <= decode_mapped;
-                        if (br_launch) begin
-                            apb_state <= STATE_BRIDGE;
-                        end else if (decode_bridge) begin
-                            apb_state <= STATE_RESPOND;
-                            pready_q  <= 1'b1;
-                            pslverr_q <= 1'b1;
-                        end else if (apb_pwrite) begin
-                            apb_state <= STATE_RESPOND;
-                            pready_q  <= 1'b1;
-                            pslverr_q <= !decode_mapped;
-                        end else begin
-                            apb_state <= STATE_READ;
-                        end
-                    end
-                end
-                STATE_READ: begin
-                    apb_state <= STATE_RESPOND;
-                    pready_q  <= 1'b1;
-                    pslverr_q <= !access_mapped;
-                    prdata_q  <= access_mapped ? read_value : {REG_W{1'b0}};
-                end
-                STATE_BRIDGE: begin
-                    if (br_abort) begin
-                        apb_state <= STATE_RESPOND;
-                        pready_q  <= 1'b1;
-                        pslverr_q <= 1'b1;
-                    end else if (br_done) begin
-                        apb_state <= STATE_RESPOND;
-                        pready_q  <= 1'b1;
-                        pslverr_q <= br_err_q;
-                        prdata_q  <= (access_write || br_err_q) ? {REG_W{1'b0}} : br_rdata_q;
-                    end
-                end
-                default: begin
-                    apb_state <= STATE_IDLE;
-                    pready_q  <= 1'b0;
-                    pslverr_q <= 1'b0;
-                    prdata_q  <= {REG_W{1'b0}};
-                end
-            endcase
-        end
-    end
-
-    assign apb_pready  = pready_q;
-    assign apb_pslverr = pslverr_q;
-    assign apb_prdata  = prdata_q;
+    ahs_apb_slave u_apb (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .apb_psel     (apb_psel),
+        .apb_penable  (apb_penable),
+        .apb_pwrite   (apb_pwrite),
+        .apb_paddr    (apb_paddr[11:2]),
+        .apb_prdata   (apb_prdata),
+        .apb_pready   (apb_pready),
+        .apb_pslverr  (apb_pslverr),
+        .decode_ok    (decode_mapped),
+        .decode_remote(decode_bridge),
+        .remote_free  (!link_blocked && br_idle),
+        .access_addr  (access_word),
+        .access_write (access_write),
+        .access_ok    (access_mapped),
+        .reg_write    (reg_write),
+        .read_value   (read_value),
+        .remote_start (br_launch),
+        .remote_end   (link_blocked || br_idle),
+        .remote_error (link_blocked || br_err_q),
+        .remote_rdata (br_rdata_q),
+        .state        (apb_state)
+    );
 
     // ------------------------------------------------------------------------
     // Bridge request
@@ -627,7 +567,9 @@ module ahs_ctrl_status #(
     // Unused inputs
     // ------------------------------------------------------------------------
     // PPROT is ignored, PADDR[1:0] addresses bytes within a word, and no
-    // writable field reaches bit 17.
+    // writable field reaches bit 17. The sequencer's access flags are used
+    // inside it, and its state only by the bound checker.
     wire unused_inputs = ^{apb_pprot, apb_paddr[1:0], apb_pwdata[REG_W-1:FIELD_W], apb_pstrb[3]};
+    wire unused_access = ^{access_write, access_mapped, apb_state};
 
 endmodule

@@ -30,7 +30,7 @@ TESTS = {
     "ahs_sp_ram.v": "unit:store", "ahs_readout_seq.v": "run_ctrl",
     "ahs_seq_time.v": "run_ctrl", "ahs_seq_read.v": "run_ctrl",
     "ahs_epoch_fifo.v": "run_ctrl", "ahs_slice_packer.v": "uc1",
-    "ahs_ctrl_status.v": "regs", "ahs_sync_bit.v": "reset_sort",
+    "ahs_ctrl_status.v": "regs", "ahs_apb_slave.v": "regs", "ahs_sync_bit.v": "reset_sort",
     "ahs_reset_sync.v": "reset_sort",
 }
 # the track finder's files and their tests; the generated table is left out

@@ -1,6 +1,7 @@
 +incdir+rtl/tf/include
 rtl/ahs_reset_sync.v
 rtl/ahs_dc_ram.v
+rtl/ahs_apb_slave.v
 rtl/tf/ahs_tf_slice_rx.v
 rtl/tf/ahs_tf_geom.v
 rtl/tf/ahs_tf_hit_store.v

@@ -85,12 +85,6 @@ module ahs_tf_regs #(
 
     localparam [REG_W-1:0] BUILD_VALUE = {BUILD_DEPTH, 1'b0, BUILD_H, 3'd0, BUILD_LINKS};
 
-    // verilog_format: off
-    localparam [1:0] APB_IDLE    = 2'd0;
-    localparam [1:0] APB_READ    = 2'd1;
-    localparam [1:0] APB_RESPOND = 2'd2;
-    // verilog_format: on
-
     function [REG_W-1:0] add_saturate;
         input [REG_W-1:0] count;
         input [INC_W-1:0] increment;
@@ -131,70 +125,43 @@ module ahs_tf_regs #(
     // ------------------------------------------------------------------------
     // APB transfer sequencing
     // ------------------------------------------------------------------------
-    // A write answers in the first access cycle and a read in the second.
     // A geometry write is refused unless the block was idle in the setup
     // cycle.
-    reg  [      1:0] apb_state;
-    reg  [     11:2] access_addr;
-    reg              access_write;
-    reg              access_ok;
-    reg              pready_q;
-    reg              pslverr_q;
-    reg  [REG_W-1:0] prdata_q;
-    reg  [REG_W-1:0] read_value;
-    wire             apb_start;
-    wire             access_phase;
+    wire [     11:2] access_addr;
+    wire             access_write;
+    wire             access_ok;
     wire             reg_write;
+    reg  [REG_W-1:0] read_value;
+    wire             decode_ok;
+    wire             remote_start;
+    wire [      1:0] apb_state;
 
-    assign access_phase = apb_psel && apb_penable;
-    assign apb_start = (apb_state == APB_IDLE) && apb_psel;
-    assign reg_write = (apb_state == APB_RESPOND) && pready_q && access_phase && access_write && access_ok;
+    assign decode_ok = decode_mapped && !(apb_pwrite && decode_geometry && !status_idle);
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            apb_state    <= APB_IDLE;
-            access_addr  <= 10'd0;
-            access_write <= 1'b0;
-            access_ok    <= 1'b0;
-            pready_q     <= 1'b0;
-            pslverr_q    <= 1'b0;
-            prdata_q     <= {REG_W{1'b0}};
-        end else begin
-            case (apb_state)
-                APB_IDLE: begin
-                    if (apb_start) begin
-                        access_addr  <= apb_paddr[11:2];
-                        access_write <= apb_pwrite;
-                        if (apb_pwrite) begin
-                            apb_state <= APB_RESPOND;
-                            pready_q  <= 1'b1;
-                            access_ok <= decode_mapped && !(decode_geometry && !status_idle);
-                            pslverr_q <= !decode_mapped || (decode_geometry && !status_idle);
-                        end else begin
-                            apb_state <= APB_READ;
-                            access_ok <= decode_mapped;
-                        end
-                    end
-                end
-                APB_READ: begin
-                    apb_state <= APB_RESPOND;
-                    pready_q  <= 1'b1;
-                    pslverr_q <= !access_ok;
-                    prdata_q  <= access_ok ? read_value : {REG_W{1'b0}};
-                end
-                default: begin
-                    apb_state <= APB_IDLE;
-                    pready_q  <= 1'b0;
-                    pslverr_q <= 1'b0;
-                    prdata_q  <= {REG_W{1'b0}};
-                end
-            endcase
-        end
-    end
-
-    assign apb_pready  = pready_q;
-    assign apb_pslverr = pslverr_q;
-    assign apb_prdata  = prdata_q;
+    ahs_apb_slave u_apb (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .apb_psel     (apb_psel),
+        .apb_penable  (apb_penable),
+        .apb_pwrite   (apb_pwrite),
+        .apb_paddr    (apb_paddr[11:2]),
+        .apb_prdata   (apb_prdata),
+        .apb_pready   (apb_pready),
+        .apb_pslverr  (apb_pslverr),
+        .decode_ok    (decode_ok),
+        .decode_remote(1'b0),
+        .remote_free  (1'b0),
+        .access_addr  (access_addr),
+        .access_write (access_write),
+        .access_ok    (access_ok),
+        .reg_write    (reg_write),
+        .read_value   (read_value),
+        .remote_start (remote_start),
+        .remote_end   (1'b0),
+        .remote_error (1'b0),
+        .remote_rdata ({REG_W{1'b0}}),
+        .state        (apb_state)
+    );
 
     // ------------------------------------------------------------------------
     // Settings
@@ -463,8 +430,10 @@ module ahs_tf_regs #(
     // ------------------------------------------------------------------------
     // Unused inputs
     // ------------------------------------------------------------------------
-    // PPROT is ignored and PADDR[1:0] addresses bytes within a word.
+    // PPROT is ignored and PADDR[1:0] addresses bytes within a word. The
+    // sequencer's remote path is not used here.
     wire unused_inputs = ^{apb_pprot, apb_paddr[1:0], ctrl_merged[REG_W-1:3], wt_merged[REG_W-1:AHS_TF_WT_W],
                            cand_merged[REG_W-1:AHS_TF_CAND_W]};
+    wire unused_access = ^{access_write, access_ok, remote_start, apb_state};
 
 endmodule
