@@ -508,11 +508,15 @@ logic [COUNTERS*32-1:0] preload_flops;
 
 task automatic preload_counters(input longint values[COUNTERS]);
   @(negedge clk);
+`ifdef AHS_GATES
+  check(1'b0, "the counters cannot be preloaded in a netlist");
+`else
   preload_flops = u_dut.u_regs.count_q;
   for (int k = 0; k < COUNTERS; k++) preload_flops[32*k+:32] = 32'(values[k]);
   force u_dut.u_regs.count_q = preload_flops;
   #1;
   release u_dut.u_regs.count_q;
+`endif
   for (int k = 0; k < COUNTERS; k++) model.count[k] = values[k];
 endtask
 
