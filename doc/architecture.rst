@@ -35,6 +35,7 @@ ahs_seq_read         sort, in sequencer  Read pointer, read commands, slice
                                          descriptors
 ahs_slice_packer     sort                Merge, header, data, trailer, stream
 ahs_ctrl_status      sort                APB4 slave, sort counters, bridge
+ahs_apb_slave        sort                APB4 transfer sequencer of ctrl_status
 ==================== =================== ======================================
 
 The data path of one link and one bank is drawn below.
@@ -190,7 +191,41 @@ R < L. The test is the borrow of R - L. A test of R - L modulo 2^32 against a
 small negative range would also catch R just below 2^32, where CT must be
 taken.
 
-4 Budgets
+4 Registers and Statistics
+==========================
+
+ahs_ctrl_status decodes the APB4 address in the setup cycle and registers
+it with the access. The transfer is sequenced by ahs_apb_slave, which the
+track finder's register unit uses as well. Sort-domain registers answer
+locally, and link-domain registers and counters are reached through the
+bridge, whose request fields are held from the toggle until the
+acknowledge.
+
+A sort-domain statistics event is registered once in ahs_ctrl_status before
+it reaches its counter. A write to STAT_CLR_S is registered as well, so the
+clear acts one cycle after the write, together with the events registered
+in that cycle, and the cleared counter restarts at their count. The stages
+of one counter are listed below.
+
+===== ============ ============================================================
+Stage Sort clock   Content
+===== ============ ============================================================
+0     n            Event input from a filter, extender, router or store, and
+                   the access cycle of the STAT_CLR_S write
+1     n + 1        Event flops ``ev_*_q`` and clear flop ``stat_clear_q``
+2     n + 2        Counter ``stat_q``
+===== ============ ============================================================
+
+Each 32-bit counter is split after bit 7, so an event passes only the 8-bit
+low adder within the clock. The carry of that adder selects the upper 24
+bits plus one, which is computed from the counter flops alone. A carry with
+all upper bits set saturates the whole counter at 2^32 - 1. The result
+equals a 32-bit saturating add in every state, as the formal proof
+stat:step shows (test plan, section 6). The link-domain counters in
+ahs_link_regs add a whole increment of up to 16 hits in one link clock,
+because the 8 ns period leaves room for it.
+
+5 Budgets
 =========
 
 The budgets that set the pipeline and buffer sizes are these.
