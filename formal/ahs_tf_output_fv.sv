@@ -331,9 +331,8 @@ module ahs_tf_output_fv #(
     // and the number of headers. Each place must follow from the place
     // ahead of it by its own item, and the output register from the beats
     // sent, so markers alternate and headers leave in step order. Step
-    // numbers are compared in their low seven bits, which is exact while
-    // fewer than 128 headers are in flight, and at most OUT_DEPTH + 27
-    // items are.
+    // numbers are compared in their low seven bits, which is exact because
+    // the credits keep at most OUT_DEPTH items in flight.
     localparam PTR_W  = $clog2(OUT_DEPTH);
     localparam PLACES = 26;
 
