@@ -299,9 +299,10 @@ two unit testbenches, 92 runs in all.
 =================== =============== ======== ================ ========
 Unit                Lines hit       Line %   Branches hit     Branch %
 =================== =============== ======== ================ ========
+ahs_apb_slave       44 of 44        100.0    18 of 18         100.0
 ahs_bank_router     151 of 151      100.0    58 of 58         100.0
 ahs_bucket_store    178 of 178      100.0    60 of 60         100.0
-ahs_ctrl_status     185 of 185      100.0    78 of 78         100.0
+ahs_ctrl_status     134 of 134      100.0    60 of 60         100.0
 ahs_dc_ram          3 of 3          100.0    2 of 2           100.0
 ahs_epoch_fifo      20 of 20        100.0    18 of 18         100.0
 ahs_hit_filter      21 of 21        100.0    7 of 7           100.0
@@ -319,7 +320,7 @@ ahs_sync_bit        7 of 7          100.0    2 of 2           100.0
 ahs_tick_sync       30 of 30        100.0    9 of 9           100.0
 ahs_ts_ext          66 of 66        100.0    25 of 25         100.0
 ahs_xing_ctrl       89 of 89        100.0    32 of 32         100.0
-Total               1804 of 1804    100.0    756 of 757       99.9
+Total               1797 of 1797    100.0    756 of 757       99.9
 =================== =============== ======== ================ ========
 
 The exclusions are kept with their reasons in ``dv/coverage/exclusions.tsv``
@@ -535,6 +536,13 @@ the crossing, where both clocks and the reset pins change at any step).
        reached within the depth of sort_core:deep.
      - ahs_top, sort domain
      - cover, depth 27
+   * - stat:step
+     - Every sort-domain statistics counter takes its value plus the
+       increment of its registered events, saturated at 2^32 - 1, or the
+       increment alone in the cycle of a clear. The proof includes the
+       saturation, which no simulation reaches.
+     - ahs_ctrl_status
+     - induction, depth 4
 
 6.2 Abstractions and Assumptions
 --------------------------------
@@ -615,6 +623,9 @@ named.
        narrowed to hits on one link, time advancing one tick every cycle
        and the packer always ready. A trace found so is a trace of the
        full environment.
+   * - stat
+     - None. The register unit is taken alone at 2 links, so the APB port,
+       the events and the bridge answer are free in every cycle.
 
 6.3 Assertions in Simulation
 ----------------------------
@@ -665,14 +676,18 @@ in every simulation of ``make test``. They are listed below.
    * - Crossing after a reset round
      - ``rtl/sva/ahs_xing_fifo_chk.sv``
      - a_reader_sees_committed, a_no_write_held, a_no_read_held
+   * - Statistics counter step
+     - ``rtl/sva/ahs_ctrl_status_chk.sv``
+     - a_counter_step
 
 6.4 Results and Limits
 ----------------------
 
-The results of ``make formal`` are listed below, with the time of each
-proof, and that of sort_core:deep, which was run once on its own. The
-whole target took 6 min 38 s with two proofs at a time, on a shared machine
-that carried other work (load 10 to 15).
+The results of the sorter's proofs in ``make formal`` are listed below,
+with the time of each proof, and that of sort_core:deep, which was run once
+on its own before the statistics counters were split and was not run again.
+The fourteen proofs took 5 min 42 s with two at a time, on a shared machine
+that carried other work (load 26 to 34).
 
 .. list-table::
    :header-rows: 1
@@ -685,27 +700,27 @@ that carried other work (load 10 to 15).
    * - router_track:formal_build
      - pass
      - induction, depth 6
-     - 4 s
+     - 3 s
    * - router_track:two_lanes
      - pass
      - induction, depth 6
-     - 5 s
+     - 3 s
    * - seq:control
      - pass
      - induction, depth 12
-     - 80 s
+     - 33 s
    * - seq:read
      - pass
      - induction, depth 8
-     - 18 s
+     - 6 s
    * - seq:time
      - pass
      - induction, depth 8
-     - 180 s
+     - 64 s
    * - sort_core:accounting
      - pass
      - bounded, depth 23
-     - 253 s
+     - 114 s
    * - sort_core:deep
      - pass
      - bounded, depth 27
@@ -713,15 +728,19 @@ that carried other work (load 10 to 15).
    * - sort_core:reach
      - pass
      - cover, depth 27
-     - 123 s
-   * - store:count
-     - pass
-     - induction, depth 6
-     - 51 s
-   * - store:fill
+     - 57 s
+   * - stat:step
      - pass
      - induction, depth 4
      - 2 s
+   * - store:count
+     - pass
+     - induction, depth 6
+     - 31 s
+   * - store:fill
+     - pass
+     - induction, depth 4
+     - 1 s
    * - store:progress
      - pass
      - induction, depth 20
@@ -729,15 +748,15 @@ that carried other work (load 10 to 15).
    * - xing_reset:overlap
      - pass
      - bounded, depth 52
-     - 6 s
+     - 5 s
    * - xing_reset:settle
      - pass
      - bounded, depth 180
-     - 19 s
+     - 13 s
    * - xing_reset:single
      - pass
      - bounded, depth 52
-     - 7 s
+     - 5 s
 
 On the earlier crossing handshake, which loaded HOLD at once whenever both
 resets were seen, xing_reset:single fails at step 48. A link reset and a
