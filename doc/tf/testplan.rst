@@ -396,9 +396,10 @@ bound leaves little margin below 1 %.
 6.4 Other seeds
 ---------------
 
-The tests rate_target, efficiency and efficiency_noise, and every slot,
-geometry and saturation test, were also run with seeds 2 to 5 in the
-four-state simulator at commit 76b8030, outside the make targets. Every
+The tests rate, efficiency and efficiency_noise, and every slot, geometry
+and saturation test, were also run with seeds 2 to 5 in the four-state
+simulator at commit 76b8030, outside the make targets. rate reports the
+same figures as rate_target on the same load. Every
 run checked every packet and counter against the model without a failure.
 The target figures are given below, with seed 1 of section 6.2 for
 comparison.
