@@ -476,10 +476,14 @@ task automatic test_geometry();
   stream(st);
   settle("geometry strobes");
 
-  // a geometry write whose setup follows the clock in which ENABLE is set
-  for (int idle = 0; idle < 3; idle++) begin
+  // a geometry write whose setup follows the clock in which ENABLE is set,
+  // without and then with a slice waiting at the input
+  for (int round = 0; round < 6; round++) begin
+    int idle;
+    idle = round % 3;
     set_enable(1'b0);
     wait_idle();
+    if (round >= 3) stream(st);
     link    = rnd_range(0, LINKS - 1);
     old     = model.geom[link][1];
     written = old ^ 32'h0000_0040;
@@ -491,8 +495,8 @@ task automatic test_geometry();
     $display("geometry: write %0d idle clocks after the ENABLE write answers %s", idle, geom_err ? "PSLVERR" : "OKAY");
     check(value == (geom_err ? old : written),
           $sformatf("geometry word after a write that answered %0d reads 0x%08x", geom_err, value));
-    stream(st);
-    settle($sformatf("geometry after enable, %0d idle clocks", idle), 1'b0);
+    if (round < 3) stream(st);
+    settle($sformatf("geometry after enable, %0d idle clocks, round %0d", idle, round), 1'b0);
     write_geometry();
   end
   print_figures("geometry");
