@@ -230,8 +230,9 @@ slots_nonadjacent  A non-adjacent step (skip, epoch change, discard) held by    
                    eight packets in step order
 geometry           LAYER written with strobe bit 0 clear keeps its value; a
                    geometry write right after the write that sets ENABLE,
-                   with 0, 1 and 2 idle clocks between, answers consistently
-                   with the table read back
+                   with 0, 1 and 2 idle clocks between, without and with a
+                   slice waiting at the input, answers consistently with the
+                   table read back
 saturation         Every counter preloaded to 2^32 - 1 - n (n from 0 to 2) and
                    pushed past the top by hits, drops, unused links, every
                    format kind, cap drops, every rejection cause and tracks,
