@@ -189,6 +189,7 @@ module tb_tf_top;
   longint latency_max;
   longint latency_sum;
   string  latency_worst;
+  longint latency_over;
   longint cands_total;
   longint seeds_total;
   longint span_sum;
@@ -311,6 +312,7 @@ module tb_tf_top;
       header_gaps++;
     end
     last_header_out = got.hdr_cycle;
+    if (got.trl_cycle - s.trl_cycle > 128) latency_over++;
     if (got.trl_cycle - s.trl_cycle > latency_max) begin
       latency_max   = got.trl_cycle - s.trl_cycle;
       latency_worst = $sformatf("step %0d (B %0d, %0d seeds, %0d candidates, %0d hits)", s.index, s.bucket,

@@ -195,7 +195,7 @@ endfunction
 // known issue on a target never hides a model mismatch.
 task automatic test_rate(input bit target);
   stream_t st;
-  longint  cycle0, cycle1, held0, cands0, seeds0, packets0, span0, gaps0, gap_sum0;
+  longint  cycle0, cycle1, held0, cands0, seeds0, packets0, span0, gaps0, gap_sum0, over0;
   real     held, per_clock, steps, latency_mean;
   int      buckets;
   int      total, hits;
@@ -211,6 +211,7 @@ task automatic test_rate(input bit target);
   held0          = in_held;
   cands0         = cands_total;
   seeds0         = seeds_total;
+  over0          = latency_over;
   packets0       = packets_checked;
   span0          = span_sum;
   gaps0          = header_gaps;
@@ -232,7 +233,7 @@ task automatic test_rate(input bit target);
            src_late_max, per_clock);
   $display("rate: latency from slice trailer in to packet trailer out, worst %0d clocks (target 128), mean %0.1f",
            latency_max, latency_mean);
-  $display("rate: worst latency at %s", latency_worst);
+  $display("rate: worst latency at %s, %0d steps above 128 clocks", latency_worst, latency_over - over0);
   $display("rate: per step, %0.2f scan records (seeds and two markers), %0.2f enumerator items (candidates and two markers)",
            real'(seeds_total - seeds0) / steps + 2.0, real'(cands_total - cands0) / steps + 2.0);
   $display("rate: per step at the output, %0.2f clocks from packet header to trailer, %0.2f clocks between headers",
