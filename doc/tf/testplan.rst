@@ -352,7 +352,8 @@ Overload cap drops                                    53,366             overloa
 A loss bound is the upper end of a one-sided 95 % Clopper-Pearson interval
 for the fraction lost. The worst latency falls on step 287 of the run (6
 seeds, 16 candidates), which waits behind a run of steps with many
-candidates. The scan records and enumerator items are counted by the model
+candidates, and 20 of the 1,500 steps pass 128 clocks (four-state
+simulator, commit 57433ba). The scan records and enumerator items are counted by the model
 for each step, and the span and spacing are read at the output port.
 
 The end builds measure the figures below with ``rate`` (``make
