@@ -353,13 +353,15 @@ A loss bound is the upper end of a one-sided 95 % Clopper-Pearson interval
 for the fraction lost. The worst latency falls on step 287 of the run (6
 seeds, 16 candidates), which waits behind a run of steps with many
 candidates, and 20 of the 1,500 steps pass 128 clocks (four-state
-simulator, commit 57433ba). The scan records and enumerator items are counted by the model
-for each step, and the span and spacing are read at the output port.
+simulator, commit 57433ba). The scan records and enumerator items are
+counted by the model for each step, and the span and spacing are read at
+the output port.
 
 The end builds measure the figures below with ``rate`` (``make
-tf-test-ends``, commit c0493b0, both simulators alike). They bind nothing. At LINKS = 4 half of
-the noise falls on the inner layer, so its steps hold more candidates, and
-at LINKS = 16 a quarter of the noise falls on unused links.
+tf-test-ends``, commit c0493b0, both simulators alike). They bind
+nothing. At LINKS = 4 half of the noise falls on the inner layer, so its
+steps hold more candidates, and at LINKS = 16 a quarter of the noise falls
+on unused links.
 
 =============== ============ ============ ============ ============
 Build           Held off     Backlog      Worst        Mean
@@ -380,7 +382,8 @@ The reset value of CAND_MAX was chosen from a sweep of the test
 ``efficiency_noise`` with the value written over APB before the stream, run
 once for each value in Verilator with seed 1 outside the make targets, on
 the three-slot store of commit 9987dc3. The found fraction does not depend
-on the slot count. The results are given below.
+on the slot count, and the four-slot store at commit c0493b0 gives the same
+3,082 at 15. The results are given below.
 
 ========= ============== ========= ============== ============ ============
 CAND_MAX  Found          Found     Loss bound     Candidates   Cap drops
@@ -401,8 +404,8 @@ bound leaves little margin below 1 %.
 The tests rate, efficiency and efficiency_noise, and every slot, geometry
 and saturation test, were also run with seeds 2 to 5 in the four-state
 simulator at commit 76b8030, outside the make targets. rate reports the
-same figures as rate_target on the same load. Every
-run checked every packet and counter against the model without a failure.
+same figures as rate_target on the same load. Every run checked every
+packet and counter against the model without a failure.
 The target figures are given below, with seed 1 of section 6.2 for
 comparison.
 
