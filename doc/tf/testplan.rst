@@ -420,8 +420,8 @@ Seed  Held off    Worst        Mean         Found with noise         Found witho
 5     5.09 %      177          68.7         99.48 % (0.79 %)         99.97 %
 ===== =========== ============ ============ ======================== ==============
 
-The hold-off target is missed at seeds 4 and 5 and the latency target at
-every seed, so the throughput target holds at seed 1 with little margin.
+The hold-off target is met at seeds 1 to 3 and missed at seeds 4 and 5,
+and the latency target is missed at every seed.
 Over the five seeds 15,393 of 15,487 tracks in the acceptance are found
 with noise (99.39 %, loss bound 0.72 %).
 
