@@ -786,3 +786,405 @@ clocks at CAND_MAX 15). The worst latency is set by such a run, and the
 deeper input FIFO, which keeps the hold-off under the target at CAND_MAX 15,
 lets those slices enter earlier and wait inside the block. Section 11 of the
 Track Finder Architecture gives the breakdown of the worst step.
+
+11 Coverage
+===========
+
+11.1 Method
+-----------
+
+Line and branch coverage of the track finder is counted by Verilator in
+every Verilator run of ``make tf-test``: the top-level tests, their runs from
+a random start state and the fit unit test. ``make tf-coverage``, which
+``make coverage`` runs ahead of the sorter's figure, merges their data and
+reports the files of ``rtl/tf`` alone, without the checkers and cover
+modules, so the figure is separate from the sorter's. Lines and branches
+are counted per module source over every instance, by the rules of section
+4 of the Test Plan. The target is 90 % of lines and 90 % of
+branches. The target fails when the data of a run is missing or older than
+the binary that wrote it (a run of a test listed as a known issue may leave
+none), when a figure is below 90 %, when a cover point that is not excluded
+has no hit, or when an exclusion matches nothing.
+
+11.2 Cover Points
+-----------------
+
+The cover points are concurrent cover properties in the modules
+``rtl/tf/sva/*_cov.sv``, bound into the units, or into the top where a point
+joins two units. Verilator counts them with ``--coverage-user``. The points
+and the tests that hit them at seed 1 are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Cover point
+     - Condition
+     - Hit by
+   * - c_fmt_order
+     - A slice fails the beat-order check
+     - epoch, format, random, saturation, slots_discard
+   * - c_fmt_count
+     - A slice fails the data-beat count check
+     - epoch, format, saturation, slots_discard, slots_events
+   * - c_fmt_marker
+     - A slice fails the marker check
+     - epoch, format, random, saturation, slots_discard
+   * - c_fmt_keep
+     - A slice fails the keep check
+     - epoch, format, random, saturation, slots_discard, slots_nonadjacent
+   * - c_fmt_last
+     - A slice fails the tlast check
+     - epoch, format, random, saturation, slots_discard
+   * - c_fmt_match
+     - A slice fails the header and trailer match check
+     - epoch, format, saturation, slots_discard
+   * - c_skip_header_end
+     - A header beat ends a skip
+     - format, saturation, slots_discard
+   * - c_adjacent
+     - A slice starts adjacent to the one before
+     - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
+   * - c_not_adjacent_first
+     - The first slice after reset starts
+     - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
+   * - c_not_adjacent_discard
+     - A slice starts after a discarded slice
+     - epoch, format, random, saturation, slots_discard and 2 more
+   * - c_not_adjacent_disable
+     - A slice starts after ENABLE was clear
+     - backpressure, counters, enable, geometry, reset and 9 more
+   * - c_not_adjacent_epoch
+     - A slice starts with another epoch
+     - epoch, slots_events, slots_nonadjacent
+   * - c_not_adjacent_bucket
+     - A slice starts in the same epoch with a bucket other than the next
+     - corners, epoch, format, random, saturation and 3 more
+   * - c_not_adjacent_skipped
+     - A slice starts with a non-zero skipped count
+     - corners, epoch, random, slots_events
+   * - c_slot0_alloc to c_slot3_alloc
+     - Each slot goes from FREE to LOADING (allocation)
+     - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
+   * - c_slot0_commit to c_slot3_commit
+     - Each slot goes from LOADING to COMPLETE (commit)
+     - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
+   * - c_slot0_commit_take to c_slot3_commit_take
+     - Each slot goes from LOADING to ACTIVE (commit and take in one clock)
+     - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
+   * - c_slot0_discard to c_slot3_discard
+     - Each slot goes from LOADING to FREE (discard)
+     - epoch, format, random, saturation, slots_discard and 2 more
+   * - c_slot0_take to c_slot3_take
+     - Each slot goes from COMPLETE to ACTIVE (take)
+     - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
+   * - c_slot0_end to c_slot3_end
+     - Each slot goes from ACTIVE to DONE (step end)
+     - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
+   * - c_slot0_end_free to c_slot3_end_free
+     - Each slot goes from ACTIVE to FREE (step end and release in one clock)
+     - corners, enable, epoch, format, random and 4 more
+   * - c_slot0_release to c_slot3_release
+     - Each slot goes from DONE to FREE (release)
+     - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
+   * - c_release_done
+     - A finished slot with no successor reading it is freed
+     - backpressure, corners, counters, efficiency, efficiency_noise and 18 more
+   * - c_release_own_end
+     - A slot is freed as its own step ends, with no successor
+     - corners, enable, epoch, format, random and 4 more
+   * - c_release_successor_end
+     - The slot of B - 1 is freed as the adjacent step B ends
+     - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
+   * - c_slots_all_used
+     - All four slots are in use
+     - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
+   * - c_step_queue_full
+     - Three steps wait in the step queue
+     - slots_discard, slots_nonadjacent
+   * - c_phi_turn_inner
+     - A seed whose inner azimuth window crosses phi 0 finds an inner match
+     - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
+   * - c_phi_turn_outer
+     - A seed whose outer azimuth window crosses phi 0 finds an outer match
+     - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
+   * - c_cap_mid_seed
+     - A seed reaches CAND_MAX with pairs left
+     - backpressure, corners, counters, efficiency, efficiency_noise and 12 more
+   * - c_credit_zero
+     - An item waits with no credit
+     - backpressure, corners, reset, slots_backpressure, slots_disable and 5 more
+   * - c_credit_zero_fit_full
+     - An item waits with no credit while all 23 fit stages hold items
+     - backpressure, corners, reset, slots_backpressure, slots_disable and 4 more
+   * - c_out_fifo_full
+     - The output FIFO and output register hold OUT_DEPTH beats
+     - backpressure, corners, reset, slots_backpressure, slots_disable and 3 more
+   * - c_cut_kappa
+     - A candidate fails the curvature cut
+     - backpressure, counters, efficiency, efficiency_noise, enable and 18 more
+   * - c_cut_dz
+     - A candidate fails the residual cut
+     - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
+   * - c_cut_charge_positive
+     - A candidate fails the charge cut with positive selection
+     - saturation, settings
+   * - c_cut_charge_negative
+     - A candidate fails the charge cut with negative selection
+     - settings
+   * - c_cut_passed
+     - A candidate passes every cut
+     - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
+   * - c_counter_saturate
+     - A 32-bit counter at its maximum meets an event
+     - saturation
+
+Each of the six format check kinds, each reason that makes a slice not
+adjacent, and each of the eight transitions of each slot is a point of its
+own, so a kind, reason or slot that no test reaches fails the target.
+
+11.3 Figures
+------------
+
+The figures per unit are listed below, as ``make tf-coverage`` reported them
+at seed 1 on the four-slot build at commit 4231dd9. They merge 53 runs:
+the 27 top-level tests and their runs from a random start state, less the
+two runs of ``rate_target``, a known issue that leaves no data, and the fit
+unit test. Every one of the 63 cover points was hit. The APB access logic
+that the register unit shares with the sorter (``rtl/ahs_apb_slave.v``) is
+counted in the sorter's figure.
+
+=================== =============== ======== ================ ========
+Unit                Lines hit       Line %   Branches hit     Branch %
+=================== =============== ======== ================ ========
+ahs_tf_delay        5 of 5          100.0    0 of 0           100.0
+ahs_tf_fit          114 of 114      100.0    30 of 31         96.8
+ahs_tf_fit_rom      453 of 453      100.0    449 of 449       100.0
+ahs_tf_geom         127 of 127      100.0    47 of 47         100.0
+ahs_tf_hit_store    209 of 209      100.0    87 of 87         100.0
+ahs_tf_mul          12 of 12        100.0    8 of 8           100.0
+ahs_tf_pair_enum    192 of 192      100.0    58 of 59         98.3
+ahs_tf_recip        12 of 12        100.0    2 of 2           100.0
+ahs_tf_regs         103 of 103      100.0    56 of 56         100.0
+ahs_tf_rsqrt        25 of 25        100.0    2 of 2           100.0
+ahs_tf_seed_scan    209 of 209      100.0    76 of 76         100.0
+ahs_tf_slice_rx     135 of 135      100.0    64 of 64         100.0
+ahs_tf_track_out    88 of 88        100.0    27 of 27         100.0
+Total               1684 of 1684    100.0    906 of 908       99.8
+=================== =============== ======== ================ ========
+
+The two arms missed are the saturation of a 16-bit trailer count in the
+fit, which only the four-state run of the fit unit test reaches, and the
+saturation of the 16-bit candidate and cap-drop counts of a step in the
+enumerator, which needs more than 65,535 cap drops in one step.
+
+11.4 Exclusions
+---------------
+
+The exclusions are kept with their reasons in
+``dv/coverage/tf_exclusions.tsv``, apart from the sorter's, and are matched
+by the text of the source line. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 56
+
+   * - Unit
+     - Arm
+     - Reason
+   * - ahs_tf_mul
+     - the functions rows_after, rows_at and tree_levels
+     - Constant functions that size the carry-save tree, evaluated at
+       elaboration only.
+   * - ahs_tf_hit_store
+     - saturation of the slice counts
+     - A slice carries at most 65,535 hits (the 16-bit hit count of its
+       header), so a per-slice drop or unused-link count never passes
+       65,535.
+   * - ahs_tf_seed_scan
+     - CAND_MAX of zero
+     - The register unit stores a written 0 as 1, so CAND_MAX never reaches
+       the scan as 0.
+   * - ahs_tf_fit_rom
+     - default item of the reciprocal table
+     - The table lists all 256 values of its 8-bit index.
+
+12 Formal Proofs
+================
+
+12.1 Proofs
+-----------
+
+The proofs run with SymbiYosys on single units and small groups of units,
+with the property modules and scripts in ``formal/``. ``make formal`` runs
+them together with the sorter's proofs and prints one line per proof. A
+proof passes only when the proof tool ends with PASS, so a failed, undecided
+or erroring proof, or one that runs past 400 s, fails the target. Every
+proof closed by induction, and each group has a cover task that reaches its
+main events, so that no assumption leaves the proofs empty. The proofs are
+listed below with their kinds and their run times at commit 4231dd9,
+measured with ``formal/run.sh``, which ``make formal`` calls for each proof.
+Run one at a time, they take about 100 s in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 46 16 16
+
+   * - Proof
+     - Property
+     - Units
+     - Kind, time
+   * - tf_output:credits
+     - The credit count plus the items between issue and credit return
+       (entry read stage, fit, output FIFO, output register, credits in
+       return) always equals OUT_DEPTH, an item issues only with a credit,
+       and the output FIFO never takes an entry while full.
+     - pair_enum, fit stand-in, track_out
+     - induction, depth 4, 8 s
+   * - tf_output:order
+     - Beats leave as packets of one header, tracks and one trailer, and the
+       headers leave in the order of the steps issued, each exactly once.
+     - pair_enum, fit stand-in, track_out
+     - induction, depth 2, 28 s
+   * - tf_output:progress
+     - With the output always ready, the enumerator never waits for a
+       credit, a waiting seed record is taken within 15 clocks, the output
+       FIFO holds at most one entry, and a trailer marker leaves on the
+       stream exactly 28 clocks after it issued. A step whose trailer record
+       reaches the enumerator therefore sends its trailer beat within
+       15 + 1 + 28 = 44 clocks.
+     - pair_enum, fit stand-in, track_out
+     - induction, depth 4, 11 s
+   * - tf_output:reach
+     - A packet with a track leaves, and the credits run out.
+     - pair_enum, fit stand-in, track_out
+     - cover, depth 36, 31 s
+   * - tf_pairs:exactly_once
+     - For a tracked pair of inner and outer numbers, a seed record issues
+       only pairs of its match vectors, never an inner and an outer hit of
+       B - 1 for a seed of B - 1, issues the tracked pair at most once, and
+       issues it exactly once when its candidate count equals its pair
+       count.
+     - pair_enum
+     - induction, depth 3, 14 s
+   * - tf_pairs:reach
+     - A whole record of a seed in B - 1 issues the tracked pair as its last
+       of three or more pairs, and a capped record ends.
+     - pair_enum
+     - cover, depth 20, 2 s
+   * - tf_slots:ownership
+     - A start always finds a free slot, and a slot is never freed while a
+       running step reads it or its slot before it, while it is loading or
+       waiting for the scan, or while an adjacent slice that follows it is
+       loading or waiting. Every slot is free once the block has been
+       quiet (receiver idle with nothing in the geometry stages, no step
+       queued or running) for five clocks, and the step queue never holds
+       more than three steps.
+     - hit_store
+     - induction, depth 12, 5 s
+   * - tf_slots:reach
+     - Three steps wait while one runs, and a slot is freed by each of the
+       three release rules.
+     - hit_store
+     - cover, depth 24, 3 s
+
+12.2 Build, Abstractions and Assumptions
+----------------------------------------
+
+The output and pair proofs take H = 8 and OUT_DEPTH = 32, the smallest
+output FIFO of the product range. The slot proof takes H = 4. H sets only the
+widths of the match vectors and the number of entries, which none of the
+proven properties reads, and H = 8 is the smallest size at which the
+enumerator's walk keeps its two levels of groups. Every proof starts with
+its reset asserted in the first cycle only. The other inputs are free in
+every cycle unless an assumption below constrains them, each an ``assume``
+statement in the file named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Proof
+     - Abstraction and assumptions
+   * - tf_output
+     - The fit is replaced by ``formal/ahs_tf_fit_free.sv``, a pipeline of
+       the fit's latency (24 clocks) that passes the kind, hit words and
+       step record of every item and decides freely whether a candidate is
+       rejected. Its results and the rejection counts of a trailer are free.
+       This abstracts the fit as an environment whose arithmetic the fit unit
+       test checks. Seed records, entries, step records and output ready are
+       free, but a record waits unchanged until popped, records come as a
+       header, seeds of 1 to 15 candidates and a trailer, as the seed scan
+       sends them, and each header's step record carries the step's number
+       (``formal/ahs_tf_output_fv.sv``). Step numbers are compared in their
+       low seven bits, which is exact because the credits keep at most
+       OUT_DEPTH items in flight. For progress the output is always ready.
+   * - tf_pairs
+     - The seed records are those that the scan's exactly-once stage leaves:
+       every inner hit has an outer hit to pair with, the first outer vector
+       is limited to B when both the seed and the first inner hit lie in
+       B - 1, and the candidate count is 1 to the pair count. A record waits
+       unchanged until popped, and credits never run out, because a clock
+       without a credit only repeats the state of the walk
+       (``formal/ahs_tf_pairs_fv.sv``).
+   * - tf_slots
+     - The receiver and the geometry lanes are modeled by their event rules:
+       a start only while the free-slot count exceeds the starts on their way
+       to the store, one slice open at a time, a start adjacent only after a
+       commit with no discard or idle since, and idle only with no slice open
+       and no event in the receiver register. Events reach the store two
+       clocks later. The scan takes only offered steps and takes one at once
+       when no step runs, and steps end oldest first
+       (``formal/ahs_tf_slots_fv.sv``). Hit data and entry reads are free.
+
+12.3 Assertions in Simulation
+-----------------------------
+
+Each proven property is also a concurrent assertion in a bound checker,
+which runs in every simulation of the track finder. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Property
+     - Checker
+     - Assertion
+   * - Credits and FIFO
+     - ``ahs_tf_flow_chk``, ``ahs_tf_pair_enum_chk``, ``ahs_tf_track_out_chk``
+     - a_credit_balance, a_issue_with_credit, a_fifo_overflow,
+       a_fifo_occupancy
+   * - Packet order
+     - ``ahs_tf_flow_chk``, ``ahs_tf_track_out_chk``
+     - a_step_order, a_packet_order
+   * - Progress
+     - ``ahs_tf_flow_chk``
+     - a_record_wait (a waiting record is taken within 15 items),
+       a_trailer_progress (a trailer marker leaves within 28 + OUT_DEPTH
+       clocks of output ready, whatever the ready pattern)
+   * - Exactly-once pairs
+     - ``ahs_tf_pair_enum_chk``, ``ahs_tf_flow_chk``
+     - a_pair_exists, a_pair_order, a_exactly_once_issue, a_record_pairs
+   * - Slot ownership
+     - ``ahs_tf_hit_store_chk``, ``ahs_tf_flow_chk``
+     - a_start_with_free_slot, a_no_release_while_read,
+       a_release_after_step, a_waiting_prev_kept, a_queue_never_overflows
+   * - Every slot free when idle
+     - ``ahs_tf_hit_store_chk``
+     - a_no_slot_leak, a_idle_slots_free
+
+12.4 Not Proved
+---------------
+
+The proofs leave the following to simulation:
+
+* The seed scan. Its window compares, its exactly-once masks and its record
+  order are assumed by the pair and output proofs and checked by
+  ``ahs_tf_seed_scan_chk`` and the reference model. A tracked triplet is
+  therefore proved to issue exactly once from the seed record on, not from
+  the window fields.
+* Progress from a slice commit to its trailer record at the enumerator,
+  which runs through the step queue and the scan. The rate test measures
+  that latency.
+* The receiver, the geometry lanes, the fit's arithmetic and the register
+  unit, and the whole block at once.
