@@ -975,8 +975,8 @@ Total               1684 of 1684    100.0    906 of 908       99.8
 
 The two arms missed are the saturation of a 16-bit trailer count in the
 fit, which only the four-state run of the fit unit test reaches, and the
-saturation of the 16-bit candidate and cap-drop counts of a step in the
-enumerator, which needs more than 65,535 cap drops in one step.
+saturation of the 16-bit step counts in the enumerator, which only the
+cap-drop count can reach, with more than 65,535 cap drops in one step.
 
 11.4 Exclusions
 ---------------
