@@ -125,13 +125,19 @@ endef
 .PHONY: FORCE
 FORCE:
 
+# Each Verilator build writes its own copy of the file list. A prerequisite
+# still being made when make first reaches a build would hold the build back
+# until make has started every other job it can.
+SIM_LIST = ( cat $(RTL_F); echo $(MACRO_MODEL); printf '%s\n' $(SVA); cat $(TB_F) )
+
 $(BUILD)/sim/all.f: $(RTL_F) $(TB_F) $(SVA)
 	@mkdir -p $(@D)
-	( cat $(RTL_F); echo $(MACRO_MODEL); printf '%s\n' $(SVA); cat $(TB_F) ) > $@
+	$(SIM_LIST) > $@
 
-$(BUILD)/sim/verilator/Vtb_top: $(BUILD)/sim/all.f $(shell cat $(RTL_F) $(TB_F) | grep -v '^+') $(SVA) \
+$(BUILD)/sim/verilator/Vtb_top: $(RTL_F) $(TB_F) $(shell cat $(RTL_F) $(TB_F) | grep -v '^+') $(SVA) \
                               $(MACRO_MODEL) $(wildcard dv/tests/*.svh)
-	$(VERILATOR_SIM) -f $(BUILD)/sim/all.f --top-module tb_top --Mdir $(BUILD)/sim/verilator -o Vtb_top \
+	@mkdir -p $(@D); $(SIM_LIST) > $(@D).f
+	@$(VERILATOR_SIM) -f $(@D).f --top-module tb_top --Mdir $(BUILD)/sim/verilator -o Vtb_top \
 	    > $(BUILD)/sim/verilator.build.log 2>&1 || { tail -40 $(BUILD)/sim/verilator.build.log; echo "FAIL build $@"; exit 1; }
 
 TOP_LOGS    = $(BUILD)/sim/logs
@@ -254,18 +260,21 @@ tf-elab-%:
 	$(call elab_run,$(TF_TOP),$(TF_RTL_F) $(call params,$(call untag,$*)),$$log) \
 	  && echo "PASS elab tf $(call untag,$*)" || { cat $$log; echo "FAIL elab tf $(call untag,$*) ($$log)"; exit 1; }
 
+TF_LIST = ( cat $(TF_RTL_F); printf '%s\n' $(TF_SVA); cat $(TF_TB_F) )
+
 $(TF_SIM)/all.f: $(TF_RTL_F) $(TF_TB_F) $(TF_SVA)
 	@mkdir -p $(@D)
-	( cat $(TF_RTL_F); printf '%s\n' $(TF_SVA); cat $(TF_TB_F) ) > $@
+	$(TF_LIST) > $@
 
-$(TF_VERILATED): $(TF_SIM)/all.f $(TF_SOURCES)
-	$(VERILATOR_SIM) -f $(TF_SIM)/all.f --top-module tb_tf_top --Mdir $(@D) -o $(@F) \
+$(TF_VERILATED): $(TF_RTL_F) $(TF_TB_F) $(TF_SOURCES)
+	@mkdir -p $(@D); $(TF_LIST) > $(@D).f
+	@$(VERILATOR_SIM) -f $(@D).f --top-module tb_tf_top --Mdir $(@D) -o $(@F) \
 	    > $(TF_SIM)/verilator.build.log 2>&1 || { tail -40 $(TF_SIM)/verilator.build.log; echo "FAIL build $@"; exit 1; }
 
 # One Verilator binary per end build, in a folder named after the build
-$(TF_END_DIR)/%/Vtb_tf_top: $(TF_SIM)/all.f $(TF_SOURCES)
-	@mkdir -p $(@D)
-	$(VERILATOR_SIM) -f $(TF_SIM)/all.f -G$(subst -,=,$*) --top-module tb_tf_top --Mdir $(@D) -o $(@F) \
+$(TF_END_DIR)/%/Vtb_tf_top: $(TF_RTL_F) $(TF_TB_F) $(TF_SOURCES)
+	@mkdir -p $(@D); $(TF_LIST) > $(@D).f
+	@$(VERILATOR_SIM) -f $(@D).f -G$(subst -,=,$*) --top-module tb_tf_top --Mdir $(@D) -o $(@F) \
 	    > $(@D).build.log 2>&1 || { tail -40 $(@D).build.log; echo "FAIL build $@"; exit 1; }
 
 tf-test: tf-test-top tf-test-random tf-test-ends tf-test-unit
@@ -310,7 +319,7 @@ TF_UNIT_BIN  = $(TF_UNIT_DIR)/fit/Vtb_tf_fit
 
 $(TF_UNIT_BIN): $(TF_UNIT_F) $(shell grep -v '^+' $(TF_UNIT_F))
 	@mkdir -p $(@D)
-	$(VERILATOR_SIM) -f $(TF_UNIT_F) --top-module tb_tf_fit --Mdir $(@D) -o $(@F) \
+	@$(VERILATOR_SIM) -f $(TF_UNIT_F) --top-module tb_tf_fit --Mdir $(@D) -o $(@F) \
 	    > $(@D).build.log 2>&1 || { tail -40 $(@D).build.log; echo "FAIL build $@"; exit 1; }
 
 # The full candidate count runs in the four-state simulator. Verilator runs a
@@ -429,13 +438,16 @@ CHAIN_VERILATED  = $(CHAIN_SIM)/verilator/Vtb_chain
 
 # Both RTL lists name the reset synchronizer and the dual-clock RAM, so every
 # line is kept once.
+CHAIN_LIST = ( cat $(RTL_F) $(TF_RTL_F); echo $(MACRO_MODEL); printf '%s\n' $(SVA) $(TF_SVA); cat $(CHAIN_F) ) \
+             | awk '!seen[$$0]++'
+
 $(CHAIN_SIM)/all.f: $(RTL_F) $(TF_RTL_F) $(SVA) $(TF_SVA) $(CHAIN_F)
 	@mkdir -p $(@D)
-	( cat $(RTL_F) $(TF_RTL_F); echo $(MACRO_MODEL); printf '%s\n' $(SVA) $(TF_SVA); cat $(CHAIN_F) ) \
-	  | awk '!seen[$$0]++' > $@
+	$(CHAIN_LIST) > $@
 
-$(CHAIN_VERILATED): $(CHAIN_SIM)/all.f $(CHAIN_SOURCES)
-	$(VERILATOR_SIM) -f $(CHAIN_SIM)/all.f --top-module tb_chain --Mdir $(@D) -o $(@F) \
+$(CHAIN_VERILATED): $(RTL_F) $(TF_RTL_F) $(CHAIN_F) $(CHAIN_SOURCES)
+	@mkdir -p $(@D); $(CHAIN_LIST) > $(@D).f
+	@$(VERILATOR_SIM) -f $(@D).f --top-module tb_chain --Mdir $(@D) -o $(@F) \
 	    > $(CHAIN_SIM)/verilator.build.log 2>&1 || { tail -40 $(CHAIN_SIM)/verilator.build.log; echo "FAIL build $@"; exit 1; }
 
 CHAIN_LOGS = $(CHAIN_SIM)/sim/logs
@@ -503,7 +515,9 @@ tf-coverage: $(TF_COVERAGE_LOGS)
 # Survivors still without a killing test; each one is listed in the README
 KNOWN_SURVIVORS :=
 
-MUTANT_IDS  := $(shell awk -F'\t' '$$1 ~ /^[[:alnum:]]/ { print $$1 }' dv/mutants/mutants.tsv)
+# Rows proved equivalent go first, because their proofs are the longest runs
+MUTANT_IDS  := $(shell awk -F'\t' '$$1 ~ /^[[:alnum:]]/ { print ($$7 != "equiv"), $$1 }' dv/mutants/mutants.tsv \
+                 | sort -s -k1,1n | cut -d' ' -f2)
 MUTANT_RUNS  = $(foreach id,$(or $(MUTANTS),$(MUTANT_IDS)),$(BUILD)/mutants/$(id).verdict)
 
 mutants: $(MUTANT_RUNS)
