@@ -548,7 +548,8 @@ FORMAL_PROOFS := store:fill store:count store:progress router_track:formal_build
                  xing_reset:single xing_reset:overlap xing_reset:settle sort_core:accounting \
                  sort_core:reach seq:time seq:read seq:control stat:step \
                  tf_output:credits tf_output:order tf_output:progress tf_output:reach \
-                 tf_pairs:exactly_once tf_pairs:reach tf_slots:ownership tf_slots:reach
+                 tf_pairs:exactly_once tf_pairs:reach tf_scan:exactly_once tf_scan:reach \
+                 tf_slots:ownership tf_slots:reach
 
 # The longest proofs start first, so that none of them is left to run alone
 FORMAL_FIRST := sort_core:accounting seq:time sort_core:reach seq:control store:count
