@@ -406,8 +406,11 @@ tf-equiv-%:
 	  && echo "equiv: routed netlist of $* equal to the RTL" \
 	  || { tail -20 $(TF_PNR_DIR)/$*/equiv.log; echo "equiv: $* failed or undecided"; exit 1; }
 
-tf-gates:
-	@[ -f $(TF_GATE_NET) ] || $(MAKE) --no-print-directory tf-synth UNIT=
+# A netlist older than the RTL is synthesized again
+$(TF_GATE_NET): $(TF_RTL_F) $(shell grep -v '^+' $(TF_RTL_F))
+	$(MAKE) --no-print-directory tf-synth UNIT=
+
+tf-gates: $(TF_GATE_NET)
 	@mkdir -p $(TF_GATE_DIR)
 	( echo +define+AHS_GATES; cat $(TF_TB_F); echo dv/tf/gates/tb_tf_reset_x.sv; echo $(TF_GATE_NET); \
 	  printf '%s\n' $(CELL_MODELS) ) > $(TF_GATE_DIR)/gates.f
