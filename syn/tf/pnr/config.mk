@@ -26,15 +26,14 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-# The units have wide buses between them, so the core is kept square and
-# loose enough for the pins of the widest one along its edges.
 export CORE_UTILIZATION    = 45
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.60
 
-# The hit store and the seed scan have about 7,000 pins each, more than two
-# layers hold at every second track, so pins take every track of four layers.
+# At the layout build the hit store and the seed scan have 7,597 and 6,962
+# pins, more than two layers hold at every second track, so pins take every
+# track of four layers.
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
