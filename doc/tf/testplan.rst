@@ -1022,9 +1022,13 @@ proof passes only when the proof tool ends with PASS, so a failed, undecided
 or erroring proof, or one that runs past 400 s, fails the target. Every
 proof closed by induction, and each group has a cover task that reaches its
 main events, so that no assumption leaves the proofs empty. The proofs are
-listed below with their kinds and their run times at commit 4231dd9,
-measured with ``formal/run.sh``, which ``make formal`` calls for each proof.
-Run one at a time, they take about 100 s in all.
+listed below with their kinds and their run times at commit 4231dd9 (the
+scan proofs at the commit that added them), measured with
+``formal/run.sh``, which ``make formal`` calls for each proof. Run one at a
+time, they take about 115 s in all. Together, tf_scan:exactly_once and
+tf_pairs:exactly_once show that a triplet whose three hits match in the
+compare of its seed is issued exactly once unless its seed's cap drops it,
+and the mask of B - 1 leaves each triplet to one step.
 
 .. list-table::
    :header-rows: 1
@@ -1072,6 +1076,20 @@ Run one at a time, they take about 100 s in all.
        of three or more pairs, and a capped record ends.
      - pair_enum
      - cover, depth 20, 2 s
+   * - tf_scan:exactly_once
+     - For every seed, the record that the scan's second stage forms from
+       the match vectors of its compare gives the enumerator exactly the
+       pairs that the exactly-once rule allows (never an inner and an outer
+       hit of B - 1 for a seed of B - 1), every inner hit left has a pair,
+       the first outer vector is the one of the lowest inner hit, and the
+       candidate count is the smaller of the pair count and CAND_MAX.
+     - seed_scan
+     - induction, depth 2, 4 s
+   * - tf_scan:reach
+     - A seed of B - 1 loses inner hits to the mask and keeps a pair, and a
+       seed is capped.
+     - seed_scan
+     - cover, depth 8, 8 s
    * - tf_slots:ownership
      - A start always finds a free slot, and a slot is never freed while a
        running step reads it or its slot before it, while it is loading or
@@ -1127,6 +1145,12 @@ statement in the file named.
        unchanged until popped, and credits never run out, because a clock
        without a credit only repeats the state of the walk
        (``formal/ahs_tf_pairs_fv.sv``).
+   * - tf_scan
+     - The window fields, steps and settings are free. The proof is checked
+       between the stage 1 registers of a seed and its record in stage 2, so
+       the window compares themselves are not part of it
+       (``formal/ahs_tf_scan_fv.sv``). CAND_MAX is never 0, as the register
+       unit stores a written 0 as 1.
    * - tf_slots
      - The receiver and the geometry lanes are modeled by their event rules:
        a start only while the free-slot count exceeds the starts on their way
@@ -1163,8 +1187,11 @@ which runs in every simulation of the track finder. They are listed below.
        a_trailer_progress (a trailer marker leaves within 28 + OUT_DEPTH
        clocks of output ready, whatever the ready pattern)
    * - Exactly-once pairs
-     - ``ahs_tf_pair_enum_chk``, ``ahs_tf_flow_chk``
-     - a_pair_exists, a_pair_order, a_exactly_once_issue, a_record_pairs
+     - ``ahs_tf_seed_scan_chk``, ``ahs_tf_pair_enum_chk``,
+       ``ahs_tf_flow_chk``
+     - a_prev_pair_masked, a_record_has_pair, a_seed_mask,
+       a_candidate_count, a_pair_exists, a_pair_order, a_exactly_once_issue,
+       a_record_pairs
    * - Slot ownership
      - ``ahs_tf_hit_store_chk``, ``ahs_tf_flow_chk``
      - a_start_with_free_slot, a_no_release_while_read,
@@ -1178,11 +1205,11 @@ which runs in every simulation of the track finder. They are listed below.
 
 The proofs leave the following to simulation:
 
-* The seed scan. Its window compares, its exactly-once masks and its record
-  order are assumed by the pair and output proofs and checked by
-  ``ahs_tf_seed_scan_chk`` and the reference model. A tracked triplet is
-  therefore proved to issue exactly once from the seed record on, not from
-  the window fields.
+* The seed scan's window compares, its order of seeds and records and its
+  record FIFO, which the pair and output proofs assume and
+  ``ahs_tf_seed_scan_chk`` and the reference model check. A tracked triplet
+  is therefore proved to issue exactly once from the match vectors of its
+  seed on, not from the window fields.
 * Progress from a slice commit to its trailer record at the enumerator,
   which runs through the step queue and the scan. The rate test measures
   that latency.

@@ -5,6 +5,7 @@
 // enumerator, the fit and the output unit are reached from the top.
 /* verilator lint_off SYNCASYNCNET */
 module ahs_tf_flow_chk #(
+    parameter H         = 32,
     parameter OUT_DEPTH = 64
 ) (
     input wire                       clk,
@@ -35,7 +36,16 @@ module ahs_tf_flow_chk #(
     input wire [               11:0] slot_states,
     input wire [                3:0] slot_release,
     input wire [                3:0] slot_adjacent,
-    input wire [                7:0] slot_prev
+    input wire [                7:0] slot_prev,
+    input wire                       r1_seed,
+    input wire                       r1_seed_prev,
+    input wire [                3:0] r1_cand_max,
+    input wire [            2*H-1:0] r1_inner,
+    input wire [            2*H-1:0] r1_outer,
+    input wire                       r2_seed,
+    input wire [            2*H-1:0] r2_inner,
+    input wire [            2*H-1:0] r2_outer,
+    input wire [                3:0] r2_count
 );
 
     // A trailer marker meets at most the fit, the FIFO and the output
@@ -154,6 +164,57 @@ module ahs_tf_flow_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) !trailer_late)
     else $error("trailer marker not sent within its bound of ready clocks");
 
+    // ------------------------------------------------------------------------
+    // Exactly-once mask and candidate count of each seed in the scan
+    // ------------------------------------------------------------------------
+    // A seed of B - 1 drops its inner hits of B - 1 when no outer hit of B
+    // matched, and its candidates are the smaller of its pairs and CAND_MAX.
+    logic           s1_seed_q;
+    logic           s1_prev_q;
+    logic [    3:0] s1_cand_max_q;
+    logic [2*H-1:0] s1_inner_q;
+    logic [2*H-1:0] s1_outer_q;
+    logic [2*H-1:0] inner_expected;
+    logic [   15:0] seed_pairs;
+    logic [    7:0] inner_low;
+    logic [    7:0] inner_high;
+    logic [    7:0] outer_low;
+    logic [    7:0] outer_high;
+
+    always_ff @(posedge clk) begin
+        s1_seed_q     <= r1_seed;
+        s1_prev_q     <= r1_seed_prev;
+        s1_cand_max_q <= r1_cand_max;
+        s1_inner_q    <= r1_inner;
+        s1_outer_q    <= r1_outer;
+    end
+
+    always_comb begin
+        inner_low  = '0;
+        inner_high = '0;
+        outer_low  = '0;
+        outer_high = '0;
+        for (int i = 0; i < H; i++) begin
+            inner_low  = inner_low + 8'(s1_inner_q[i]);
+            inner_high = inner_high + 8'(s1_inner_q[H+i]);
+            outer_low  = outer_low + 8'(s1_outer_q[i]);
+            outer_high = outer_high + 8'(s1_outer_q[H+i]);
+        end
+        seed_pairs = 16'(inner_high) * 16'(outer_low + outer_high)
+            + 16'(inner_low) * 16'(s1_prev_q ? outer_high : outer_low + outer_high);
+        inner_expected = (s1_prev_q && (outer_high == '0)) ? (s1_inner_q & {{H{1'b1}}, {H{1'b0}}}) : s1_inner_q;
+    end
+
+    a_seed_mask :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        r2_seed && s1_seed_q |-> r2_inner == inner_expected && r2_outer == s1_outer_q)
+    else $error("seed record vectors differ from the exactly-once rule");
+
+    a_candidate_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        r2_seed && s1_seed_q |-> 16'(r2_count) == ((seed_pairs > 16'(s1_cand_max_q)) ? 16'(s1_cand_max_q) : seed_pairs))
+    else $error("seed candidates differ from the smaller of its pairs and CAND_MAX");
+
     a_record_pairs :
     assert property (@(posedge clk) disable iff (!rst_n) record_end |-> record_pairs_q + 4'd1 == record_count_q)
     else $error("seed record issued a number of pairs other than its candidate count");
@@ -165,6 +226,7 @@ module ahs_tf_flow_chk #(
 endmodule
 
 bind ahs_tf_top ahs_tf_flow_chk #(
+    .H        (H),
     .OUT_DEPTH(OUT_DEPTH)
 ) u_flow_chk (
     .clk           (clk),
@@ -196,5 +258,14 @@ bind ahs_tf_top ahs_tf_flow_chk #(
     .slot_release  (u_hit_store.slot_release),
     .slot_adjacent (u_hit_store.adjacent_q),
     .slot_prev     ({u_hit_store.prev_slot_q[3], u_hit_store.prev_slot_q[2], u_hit_store.prev_slot_q[1],
-                     u_hit_store.prev_slot_q[0]})
+                     u_hit_store.prev_slot_q[0]}),
+    .r1_seed       (u_seed_scan.r1_valid_q && (u_seed_scan.r1_kind_q == 2'd0)),
+    .r1_seed_prev  (u_seed_scan.r1_seed_prev_q),
+    .r1_cand_max   (u_seed_scan.r1_cand_max_q),
+    .r1_inner      (u_seed_scan.r1_inner_q),
+    .r1_outer      (u_seed_scan.r1_outer_q),
+    .r2_seed       (u_seed_scan.r2_valid_q && (u_seed_scan.r2_kind_q == 2'd0)),
+    .r2_inner      (u_seed_scan.r2_inner_q),
+    .r2_outer      (u_seed_scan.r2_outer_q),
+    .r2_count      (u_seed_scan.r2_count_q)
 );
