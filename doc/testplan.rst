@@ -811,54 +811,134 @@ The proofs leave these parts open:
 7 Run Times
 ===========
 
-The whole of ``.ci/run`` was timed in a fresh clone with an empty HOME,
-pinned with ``taskset`` to cores of the eight-core machine while other work
-ran on the remaining cores. The runs are listed below.
+``.ci/run`` installs the packages that it needs, checks for the tools that
+no registry serves and then runs the following, with ``JOBS`` set to the
+number of cores:
 
-============================== ======= ================= ====================
-Checks                         Cores   Wall time         Outcome
-============================== ======= ================= ====================
-Release 1.0 (38 top-level      2       28 min 1 s        passed
-tests, 10 proofs, 30 mutants)
-This version (45 top-level     6       51 min 23 s       passed
-tests, 13 proofs, the track
-finder's checks, the chained
-test, 60 mutants)
-This version                   2       over 51 min       not finished when
-                                                         the version landed;
-                                                         lint and the tests
-                                                         of both blocks had
-                                                         passed up to the
-                                                         chained test
-============================== ======= ================= ====================
+.. code-block:: sh
 
-The checks of release 1.0 fit the half-hour aim on two cores, and those of
-this version do not. Most of the added time is the Verilator builds of the
-track finder's seven builds and of the chained test, and the fit's unit
-testbench. The target table below is the earlier timing by target.
+    make -k -j $JOBS -O lint test coverage elab formal mutants
 
-Continuous integration runs lint, test, elab, mutants, coverage and formal
-and aims at half an hour on a two-core machine. The times below were
-measured with ``taskset -c 0,1 make TARGET JOBS=2`` on a shared eight-core
-machine that carried other work at the same time (load 15 to 22), so they
-are expected to be longer than on a dedicated machine. The CPU time is the
-sum over both cores. The test target was timed with 31 top-level tests, the
-others on the previously committed RTL with the cover points and 19 tests.
+Every Verilator model, every lint and elaboration build, every test run,
+every proof and every mutant is a make target of its own, so make shares
+the ``JOBS`` slots among all of them, and the C++ compilation inside each
+Verilator build joins the same pool. Each model is built once and all of
+its runs use that binary. The models are the first prerequisites of
+``make test`` because each of them spends most of its time compiling the
+testbench into one large C++ function, which no job count shortens.
+Coverage waits for the Verilator runs whose data it merges. The longest
+proofs and the mutants that are proved equivalent start first within their
+targets. Each run prints a PASS or FAIL line and each group a closing
+count. At the end ``.ci/run`` repeats every failing line and closes with
+``ci: N passed, N failed``. A check that cannot run still fails: a build
+that fails prints a FAIL line and its runs never start, a run that leaves
+no verdict counts as failed, and any failure of make fails the run.
 
-========= ========= ======== =================================================
-Target    Wall (s)  CPU (s)  Content
-========= ========= ======== =================================================
-test      1,018     1,258    31 top-level tests in both simulators, all 31
-                             from a random start state in Verilator and 5 in
-                             the four-state simulator, 12 end-build runs, unit
-                             testbenches, register header
-coverage  5         2        Merge and report of 40 runs (19 tests)
-lint      71        38       Eight builds in Verilator and slang, format check
-elab      19        7        Eight builds
-mutants   351       245      30 mutants
-========= ========= ======== =================================================
+7.1 Checks
+----------
 
-The formal proofs were not timed here. The end builds run in the four-state
-simulator only. A Verilator build of one end build took 260 s on two cores
-(16 links), so the six end builds in Verilator would add about 25 minutes
-and do not fit the budget.
+The checks are listed below before and after the change of the scripts.
+The after column also holds the track finder tests, chained tests and
+proofs that were added in the same period. No check of the before column
+was dropped, and every seed, build and mutant is the same.
+
+========================================== ======== ========
+Check                                      Before   After
+========================================== ======== ========
+Lint builds (Verilator -Wall and slang)    15       15
+Format checks (Verible)                    2        2
+Elaboration builds                         15       15
+Verilator models built                     12       12
+Register header comparison                 1        1
+Unit testbench runs (crossing, store)      4        4
+Sorter top-level runs, both simulators     90       90
+Sorter runs from a random start state      50       50
+Sorter end-build runs                      12       12
+Track finder top-level runs                30       54
+Track finder runs from a random start      21       35
+Track finder end-build runs                24       24
+Fit unit testbench runs                    2        2
+Chained test runs                          4        12
+Coverage reports                           1        2
+Formal proofs                              13       22
+Mutants                                    60       60
+========================================== ======== ========
+
+7.2 Measured Times
+------------------
+
+Each run below was made in a fresh clone with an empty HOME on the
+eight-core machine while other work ran on it, with a load average of 2 to 46
+over the runs. Every wall time is therefore longer than on an idle
+machine, often several times longer. The CPU times, summed over all
+processes of a target, are not inflated in this way. The before figures
+were taken with the earlier scripts, one target at a time in the order of
+the earlier ``.ci/run``, which ran them in sequence with ``JOBS=8``. The
+after figures come from one run of ``.ci/run``, in which the targets
+overlap, so each target is given with the time at which its last check
+ended.
+
+The figures per target on eight cores are listed below.
+
+============ ========== ========= ========= ===========
+Target       Before     Before    After     After, last
+             wall (s)   CPU (s)   CPU (s)   check (s)
+============ ========== ========= ========= ===========
+lint         101        100       134       129
+test         4,890      3,133     3,727     1,263
+coverage     16         6         4         1,269
+elab         24         8         7         847
+formal       301        446       594       1,114
+mutants      532        506       670       1,340
+whole run    5,864      4,199     5,217     1,340
+============ ========== ========= ========= ===========
+
+The whole run after the change took 22 min 20 s and passed every check,
+with a load average between 7 and 27. The same checks ran at the same time
+as one another, so the wall time of a target alone is not given. Before
+the change the targets ran in 97 min 44 s under a load that rose from 2 to
+46. The last landed run of the earlier scripts, with nothing else on the
+machine, took 2,439 s. The after run does more work than the before run,
+because it holds the added checks of section 7.1. On an idle machine the
+after run is estimated to need between its CPU time over eight cores
+(11 min) and that plus its longest chain of dependent jobs (about 7 min for
+the sorter's model build, its longest run and the coverage merge), so
+between 11 and 18 minutes. This is an estimate from the measured CPU
+times, not a measurement.
+
+The time of each Verilator model build is listed below. The CPU time is
+that of Verilator and the C++ compiler together.
+
+=============================== ============ ============
+Model                           Before       After
+                                CPU (s)      CPU (s)
+=============================== ============ ============
+Sorter testbench                304          398
+Track finder testbench          141          151
+Track finder end builds (six)   113 to 154   135 to 163
+Fit unit testbench              77           85
+Chained testbench               124          142
+Crossing and store units        40, 34       54, 51
+=============================== ============ ============
+
+Most of each testbench build is the compilation of one function that holds
+every test, so a model build takes at least about 2 to 5 minutes on any
+number of cores. Before the change the 12 builds ran one after another and
+took 3,382 s of the test target's 4,890 s under load. The sorter's end
+builds run in the four-state simulator only, because six more sorter models
+would add about 30 CPU minutes.
+
+Two cores were measured with the run pinned by ``taskset -c 0,1`` and
+``JOBS=2``. With the earlier scripts the run had not finished after 51
+minutes, as recorded before this change. With the new scripts, in their
+first form in which the Verilator builds started after the other jobs, the
+run had finished lint, elaboration, the proofs, the mutants and every run
+in the four-state simulator after 72 minutes, under a load of 7 to 60,
+and was still building the models and running the Verilator tests. The
+checks of the eight-core run take 5,217 CPU seconds, so two cores need at
+least 43 minutes, and CI stays over its half-hour aim on two cores.
+
+The proofs carry a wall-clock limit of 400 s in their scripts. In a first
+after run under a load of 15 to 60, sort_core:accounting, seq:time and
+sort_core:reach reached that limit and failed, so a heavily loaded machine
+can fail ``make formal`` with no fault in the design.
