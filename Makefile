@@ -132,7 +132,7 @@ SIM_LIST = ( cat $(RTL_F); echo $(MACRO_MODEL); printf '%s\n' $(SVA); cat $(TB_F
 
 $(BUILD)/sim/all.f: $(RTL_F) $(TB_F) $(SVA)
 	@mkdir -p $(@D)
-	$(SIM_LIST) > $@
+	@$(SIM_LIST) > $@
 
 $(BUILD)/sim/verilator/Vtb_top: $(RTL_F) $(TB_F) $(shell cat $(RTL_F) $(TB_F) | grep -v '^+') $(SVA) \
                               $(MACRO_MODEL) $(wildcard dv/tests/*.svh)
@@ -264,7 +264,7 @@ TF_LIST = ( cat $(TF_RTL_F); printf '%s\n' $(TF_SVA); cat $(TF_TB_F) )
 
 $(TF_SIM)/all.f: $(TF_RTL_F) $(TF_TB_F) $(TF_SVA)
 	@mkdir -p $(@D)
-	$(TF_LIST) > $@
+	@$(TF_LIST) > $@
 
 $(TF_VERILATED): $(TF_RTL_F) $(TF_TB_F) $(TF_SOURCES)
 	@mkdir -p $(@D); $(TF_LIST) > $(@D).f
@@ -446,7 +446,7 @@ CHAIN_LIST = ( cat $(RTL_F) $(TF_RTL_F); echo $(MACRO_MODEL); printf '%s\n' $(SV
 
 $(CHAIN_SIM)/all.f: $(RTL_F) $(TF_RTL_F) $(SVA) $(TF_SVA) $(CHAIN_F)
 	@mkdir -p $(@D)
-	$(CHAIN_LIST) > $@
+	@$(CHAIN_LIST) > $@
 
 $(CHAIN_VERILATED): $(RTL_F) $(TF_RTL_F) $(CHAIN_F) $(CHAIN_SOURCES)
 	@mkdir -p $(@D); $(CHAIN_LIST) > $(@D).f
