@@ -860,7 +860,7 @@ Track finder end-build runs                24       24
 Fit unit testbench runs                    2        2
 Chained test runs                          4        12
 Coverage reports                           1        2
-Formal proofs                              13       22
+Formal proofs                              13       24
 Mutants                                    60       60
 ========================================== ======== ========
 
@@ -868,7 +868,7 @@ Mutants                                    60       60
 ------------------
 
 Each run below was made in a fresh clone with an empty HOME on the
-eight-core machine while other work ran on it, with a load average of 2 to 46
+eight-core machine while other work ran on it, with a load average of 2 to 60
 over the runs. Every wall time is therefore longer than on an idle
 machine, often several times longer. The CPU times, summed over all
 processes of a target, are not inflated in this way. The before figures
@@ -878,33 +878,31 @@ after figures come from one run of ``.ci/run``, in which the targets
 overlap, so each target is given with the time at which its last check
 ended.
 
-The figures per target on eight cores are listed below.
+The figures per target on eight cores are listed below. The after run was
+made with a load average of 5 to 19, while the two-core run below still
+held two of the cores for its first 12 minutes.
 
 ============ ========== ========= ========= ===========
 Target       Before     Before    After     After, last
              wall (s)   CPU (s)   CPU (s)   check (s)
 ============ ========== ========= ========= ===========
-lint         101        100       134       129
-test         4,890      3,133     3,727     1,263
-coverage     16         6         4         1,269
-elab         24         8         7         847
-formal       301        446       594       1,114
-mutants      532        506       670       1,340
-whole run    5,864      4,199     5,217     1,340
+lint         101        100       110       24
+test         4,890      3,133     3,592     770
+coverage     16         6         3         774
+elab         24         8         8         412
+formal       301        446       654       629
+mutants      532        506       694       847
+whole run    5,864      4,199     5,143     847
 ============ ========== ========= ========= ===========
 
-The whole run after the change took 22 min 20 s and passed every check,
-with a load average between 7 and 27. The same checks ran at the same time
-as one another, so the wall time of a target alone is not given. Before
-the change the targets ran in 97 min 44 s under a load that rose from 2 to
-46. The last landed run of the earlier scripts, with nothing else on the
-machine, took 2,439 s. The after run does more work than the before run,
-because it holds the added checks of section 7.1. On an idle machine the
-after run is estimated to need between its CPU time over eight cores
-(11 min) and that plus its longest chain of dependent jobs (about 7 min for
-the sorter's model build, its longest run and the coverage merge), so
-between 11 and 18 minutes. This is an estimate from the measured CPU
-times, not a measurement.
+The whole run after the change took 14 min 7 s and passed every check. An
+earlier after run, under a load of 7 to 27, took 22 min 20 s and also
+passed. Before the change the targets took 97 min 44 s in all, under a load
+that rose from 2 to 46, and the last landed run of the earlier scripts,
+with nothing else on the machine, took 2,439 s. The after run does more
+work than the before run, because it holds the added checks of section
+7.1. It cannot take less than its CPU time over eight cores, about 11
+minutes, on any eight-core machine.
 
 The time of each Verilator model build is listed below. The CPU time is
 that of Verilator and the C++ compiler together.
@@ -913,12 +911,12 @@ that of Verilator and the C++ compiler together.
 Model                           Before       After
                                 CPU (s)      CPU (s)
 =============================== ============ ============
-Sorter testbench                304          398
-Track finder testbench          141          151
-Track finder end builds (six)   113 to 154   135 to 163
-Fit unit testbench              77           85
-Chained testbench               124          142
-Crossing and store units        40, 34       54, 51
+Sorter testbench                304          334
+Track finder testbench          141          134
+Track finder end builds (six)   113 to 154   123 to 140
+Fit unit testbench              77           65
+Chained testbench               124          124
+Crossing and store units        40, 34       41, 38
 =============================== ============ ============
 
 Most of each testbench build is the compilation of one function that holds
@@ -932,11 +930,10 @@ Two cores were measured with the run pinned by ``taskset -c 0,1`` and
 ``JOBS=2``. With the earlier scripts the run had not finished after 51
 minutes, as recorded before this change. With the new scripts, in their
 first form in which the Verilator builds started after the other jobs, the
-run had finished lint, elaboration, the proofs, the mutants and every run
-in the four-state simulator after 72 minutes, under a load of 7 to 60,
-and was still building the models and running the Verilator tests. The
-checks of the eight-core run take 5,217 CPU seconds, so two cores need at
-least 43 minutes, and CI stays over its half-hour aim on two cores.
+run passed every check in 92 min 36 s under a load of 2 to 60, with 4,532
+CPU seconds. The checks of the eight-core run take 5,143 CPU seconds, so
+two cores need at least 43 minutes, and CI stays over its half-hour aim on
+two cores.
 
 The proofs carry a wall-clock limit of 400 s in their scripts. In a first
 after run under a load of 15 to 60, sort_core:accounting, seq:time and
