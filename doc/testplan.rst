@@ -902,7 +902,9 @@ that rose from 2 to 46, and the last landed run of the earlier scripts,
 with nothing else on the machine, took 2,439 s. The after run does more
 work than the before run, because it holds the added checks of section
 7.1. It cannot take less than its CPU time over eight cores, about 11
-minutes, on any eight-core machine.
+minutes, on any eight-core machine. A last run of ``.ci/run`` in a fresh
+clone with an empty HOME, with nothing else on the machine, took 12 min 12 s
+(732 s) and passed 394 checks with none failed.
 
 The time of each Verilator model build is listed below. The CPU time is
 that of Verilator and the C++ compiler together.
