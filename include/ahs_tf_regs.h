@@ -19,6 +19,10 @@
 #define AHS_TF_REG_KAPPA_MAX          0x024u
 #define AHS_TF_REG_DZ_MAX             0x028u
 #define AHS_TF_REG_CAND_MAX           0x02Cu
+#define AHS_TF_REG_WP_PAIR            0x030u
+#define AHS_TF_REG_WZ_PAIR            0x034u
+#define AHS_TF_REG_RATIO_PHI          0x038u
+#define AHS_TF_REG_RATIO_Z            0x03Cu
 
 #define AHS_TF_ID_VALUE               0x41485446u
 
@@ -64,13 +68,21 @@
 #define AHS_TF_WT_MAX                 2u
 #define AHS_TF_WT_RESET               2u
 
-/* WP_IN, WZ_IN, WP_OUT, WZ_OUT */
+/* WP_IN, WZ_IN, WP_OUT, WZ_OUT, WP_PAIR, WZ_PAIR */
 #define AHS_TF_WINDOW_SHIFT           0u
 #define AHS_TF_WINDOW_MASK            0x0000FFFFu
 #define AHS_TF_WP_IN_RESET            1400u
 #define AHS_TF_WZ_IN_RESET            768u
 #define AHS_TF_WP_OUT_RESET           6144u
 #define AHS_TF_WZ_OUT_RESET           4096u
+#define AHS_TF_WP_PAIR_RESET          1536u
+#define AHS_TF_WZ_PAIR_RESET          768u
+
+/* RATIO_PHI, RATIO_Z, unsigned in 2^-12 */
+#define AHS_TF_RATIO_SHIFT            0u
+#define AHS_TF_RATIO_MASK             0x0000FFFFu
+#define AHS_TF_RATIO_FRAC_BITS        12u
+#define AHS_TF_RATIO_RESET            0u
 
 /* KAPPA_MAX, DZ_MAX */
 #define AHS_TF_KAPPA_MAX_RESET        0x000D0000u
@@ -108,8 +120,9 @@
 #define AHS_TF_CNT_REJ_CHARGE         17u
 #define AHS_TF_CNT_TRACKS             18u
 #define AHS_TF_CNT_TAKEN              19u
+#define AHS_TF_CNT_CUT_PAIRS          20u
 
-#define AHS_TF_COUNTERS               20u
+#define AHS_TF_COUNTERS               21u
 
 /* -------------------------------------------------------------------------- */
 /* Geometry table                                                             */

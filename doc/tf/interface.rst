@@ -230,7 +230,7 @@ A slot in use is released when no step can read it any more. For the slot
 of step A, it is released once the first of these conditions holds:
 
 * The next slice to start after A's slice is adjacent to A (section 4.1),
-  and the trailer of that slice's step issues (section 6.3). The trailer
+  and the trailer of that slice's step issues (section 6.5). The trailer
   issues after the hits of the step's last candidate have been read, and a
   step with no candidate has a trailer too.
 * The next slice to start after A's slice is not adjacent to A, and A's own
@@ -325,16 +325,64 @@ entry order, then those of bucket B in entry order. For each seed, the
 inner and outer hits of the step are numbered 0 to 2H - 1: the entries of
 the slot of B - 1 first (numbers 0 to H - 1, when adjacent) and then those
 of B (numbers H to 2H - 1). A pair (i, o) of a matching inner hit and a
-matching outer hit is a candidate, except that a seed in B - 1 takes no
-pair whose inner and outer hits both lie in B - 1. The candidates of a
-seed are issued in the order of the inner number, then the outer number.
-A seed with no candidate costs no clock after the compare.
+matching outer hit is a pair of the seed, except that a seed in B - 1 takes
+no pair whose inner and outer hits both lie in B - 1. The pairs of a seed
+are ordered by the inner number, then the outer number. Every seed is
+counted, with or without a pair.
 
-At most CAND_MAX candidates are issued per seed, the first in that order.
-The remaining pairs of the seed are dropped and counted as cap drops.
-Every seed is counted, with or without a candidate.
+6.3 Pair cut and candidates
+---------------------------
 
-6.3 Output credits
+For each pair the outer hit's azimuth and z are predicted from the seed m
+and the inner hit i by a linear extrapolation, whose ratios RATIO_PHI and
+RATIO_Z (section 9.2) are set by the layer radii. They are unsigned numbers
+in 2^-12. The prediction and the test of outer hit o are
+
+.. code-block:: text
+
+    a     = (phi_m - phi_i) mod 2^16, taken as a signed 16-bit number
+    pphi  = (phi_m + ((a * RATIO_PHI) >> 12)) mod 2^16
+    ephi  = (phi_o - pphi) mod 2^16, taken as a signed 16-bit number
+    b     = z_m - z_i                                  (17 bits signed)
+    pz    = z_m + ((b * RATIO_Z) >> 12)                (22 bits signed)
+    ez    = z_o - pz                                   (23 bits signed)
+
+    phi passes when RATIO_PHI = 0 or |ephi| <= WP_PAIR   (|-32768| is 32768)
+    z passes   when RATIO_Z = 0   or |ez|   <= WZ_PAIR
+
+The products are exact (32 and 33 bits signed), and ``>>`` rounds toward
+minus infinity as in section 1. A pair is a candidate when both
+coordinates pass. A ratio of zero turns the cut off for its coordinate, so
+with both ratios zero every pair is a candidate. A pair that fails is
+removed by the cut and counted in CUT_PAIRS (section 9.3).
+
+At most CAND_MAX candidates are issued per seed, the first in the order of
+section 6.2. The remaining candidates of the seed are dropped and counted
+as cap drops, and pairs removed by the cut count toward neither. The pairs
+of a seed therefore equal its candidates issued, its cap drops and its
+pairs removed by the cut. The cut is counted for every pair of the seed,
+also after the cap is reached. The packet format does not change, and the
+trailer of section 8.1 carries no count of the cut.
+
+6.4 Enumerator time
+-------------------
+
+The enumerator narrows one matching inner hit per clock, in inner order,
+and issues one candidate per clock. A seed costs about the larger of its
+matching inner hits and its candidates, and a seed without a pair costs no
+clock after the compare.
+
+Let t be the later of the clock in which the enumerator takes a seed record
+and the clock in which the last item of the records before it issues, and
+let n be the number of matching inner hits of the seed. When the enumerator
+holds a credit (section 6.5) in every clock from t on, the seed's last
+candidate issues, and its last inner hit has been narrowed, no later than
+clock t + n + CAND_MAX - 1 + D, where D = 9 is the depth of the narrowing
+pipeline. A header or trailer marker taken in clock t under the same
+conditions issues in clock t + D. A seed all of whose pairs are removed by
+the cut issues nothing but is held to the same bound.
+
+6.5 Output credits
 ------------------
 
 The enumerator issues a candidate, and each step's header and trailer,
@@ -529,7 +577,7 @@ The candidates of a step equal its tracks plus its three rejection counts.
 Packets leave in step order, which is the order of the accepted slices.
 The order of the track beats inside a packet is free. The stream honours
 ``m_axis_tready`` and holds every signal stable while a beat waits. The
-output FIFO holds OUT_DEPTH beats, and the credits of section 6.3 keep it
+output FIFO holds OUT_DEPTH beats, and the credits of section 6.5 keep it
 from overflowing.
 
 9 Registers
@@ -569,7 +617,11 @@ Offset Name         Access Fields
 0x028  DZ_MAX       RW     31:0 residual cut, reset 0x00008000
 0x02C  CAND_MAX     RW     3:0 candidates per seed, reset 15, a written 0 is
                            stored as 1
-0x040  COUNT[k]     RO/WC  at 0x040 + 4k, k = 0 to 19, section 9.3
+0x030  WP_PAIR      RW     15:0 pair azimuth window, reset 1536
+0x034  WZ_PAIR      RW     15:0 pair z window, reset 768
+0x038  RATIO_PHI    RW     15:0 azimuth ratio in 2^-12, reset 0, section 9.5
+0x03C  RATIO_Z      RW     15:0 z ratio in 2^-12, reset 0, section 9.5
+0x040  COUNT[k]     RO/WC  at 0x040 + 4k, k = 0 to 20, section 9.3
 0x400  GEOM[l][w]   RW     at 0x400 + 32l + 4w, w = 0 to 7, section 9.5
 ====== ============ ====== ==================================================
 
@@ -610,9 +662,11 @@ Index Name          Counts
 17    REJ_CHARGE    Charge rejections
 18    TRACKS        Tracks sent
 19    TAKEN         Hits stored in slots
+20    CUT_PAIRS     Pairs removed by the pair cut (section 6.3)
 ===== ============= ===================================================
 
-HITS equals UNUSED plus the three DROP counters plus TAKEN.
+HITS equals UNUSED plus the three DROP counters plus TAKEN. The pairs of
+section 6.2 equal CANDIDATES plus CAP_DROPS plus CUT_PAIRS.
 
 9.4 Enable, disable and idle
 ----------------------------
@@ -648,14 +702,23 @@ Word Fields
 A geometry write while STATUS bit 0 is clear answers PSLVERR and changes
 nothing. Reads are allowed at any time.
 
-The windows, cuts and CAND_MAX are sampled once for each step, so a step
-never mixes two values of one register. After a write, the steps switch
-from the old value to the new one at one step boundary, and that boundary
-is no later than the first step whose slice header is accepted at the input
-after the write completes. CTRL.CHARGE is a cut and is sampled in the same
-way. The windows and CAND_MAX are sampled when the step's seeds start and
-the cuts when its header leaves for the fit, so two writes close together
-can take effect at different steps.
+RATIO_PHI and RATIO_Z belong to the geometry and follow its write rule: a
+write while STATUS bit 0 is clear answers PSLVERR and changes nothing, and
+reads are allowed at any time. They are zero after reset, which turns the
+pair cut off (section 6.3), so software that writes only the geometry table
+loses no candidate to the cut. Software that enables the cut writes the
+ratios with the table, as (r_o - r_m) / (r_m - r_i) times 4096 rounded to
+an integer for the radii r_i, r_m and r_o of the inner, middle and outer
+layers.
+
+The windows (the pair windows included), cuts and CAND_MAX are sampled once
+for each step, so a step never mixes two values of one register. After a
+write, the steps switch from the old value to the new one at one step
+boundary, and that boundary is no later than the first step whose slice
+header is accepted at the input after the write completes. CTRL.CHARGE is a
+cut and is sampled in the same way. The windows and CAND_MAX are sampled
+when the step's seeds start and the cuts when its header leaves for the
+fit, so two writes close together can take effect at different steps.
 
 10 Errors and Limits
 ====================
@@ -670,12 +733,14 @@ Malformed slice (section 3.2)   Discarded with its stored hits, counted by
                                 the skip
 More than H hits of one layer   Extra hits dropped and counted per layer, in
 in a slice                      the counters and the trailer
-More than CAND_MAX pairs for a  Remaining pairs dropped and counted, in the
-seed                            counters and the trailer
+Pair outside the pair windows   Removed, counted in CUT_PAIRS only
+More than CAND_MAX candidates   Remaining candidates dropped and counted, in
+for a seed                      the counters and the trailer
 Hit from an unused link         Dropped and counted
 Output backpressure of any      Enumerator stops, input stalls, nothing lost
 length
-Geometry write while not idle   PSLVERR, no change
+Geometry or ratio write while   PSLVERR, no change
+not idle
 Reset                           Section 2.2
 =============================== =============================================
 
@@ -688,9 +753,10 @@ The outcomes of requests that meet on one resource are these:
 * A settings write while steps run: section 9.5.
 * A clear of ENABLE inside a slice: the slice finishes, and the input is
   held after its last beat.
-* A geometry write in the clock in which ENABLE is set again: the write
-  answers PSLVERR only if STATUS bit 0 was clear when the access started.
-  Software must not set ENABLE while a geometry write is in progress.
+* A geometry or ratio write in the clock in which ENABLE is set again: the
+  write answers PSLVERR only if STATUS bit 0 was clear when the access
+  started. Software must not set ENABLE while a geometry write is in
+  progress.
 * The order of track beats inside a packet is free.
 
 12 Test Geometry
@@ -719,21 +785,28 @@ Link      LAYER X0      Y0      Z0      UX      UY      VZ      PHI0    DPHI
 ========= ===== ======= ======= ======= ======= ======= ======= ======= =====
 
 The sensor of a link lies in the plane through pixel (0, 0) spanned by the
-column and row steps. Generated tracks come from the origin with a
-transverse momentum uniform from 15 to 53 MeV/c, either charge, an azimuth
-uniform from -60 to 60 degrees, cot(theta) uniform from -0.5 to 0.5 and a
-vertex z uniform from -10 to 10 mm. A track is in the acceptance when it
-crosses a sensor of every layer within the first half turn. Each hit is
-the pixel that the helix crosses, and its time is the track's time plus 0
-or +-1 tick.
+column and row steps. The ratios of section 6.3 for these radii are
+
+.. code-block:: text
+
+    RATIO_PHI = RATIO_Z = 27790     (4096 x 44.1 / 6.5, rounded)
+
+and the reset pair windows of section 9.2 are chosen so that with them the
+prediction of every generated track in the acceptance passes the cut.
+Generated tracks come from the origin with a transverse momentum uniform
+from 15 to 53 MeV/c, either charge, an azimuth uniform from -60 to 60
+degrees, cot(theta) uniform from -0.5 to 0.5 and a vertex z uniform from
+-10 to 10 mm. A track is in the acceptance when it crosses a sensor of
+every layer within the first half turn. Each hit is the pixel that the
+helix crosses, and its time is the track's time plus 0 or +-1 tick.
 
 13 Targets
 ==========
 
 The block is designed to the figures below, each measured by the make
 target that the README names. Every target is measured on the default build
-with every register at its reset value, apart from CTRL.ENABLE and the
-geometry table of section 12.
+with every register at its reset value, apart from CTRL.ENABLE, the
+geometry table and the two ratios of section 12.
 
 ============ =================================================================
 Target       Figure
