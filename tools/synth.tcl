@@ -26,6 +26,7 @@ read_liberty [list \
     $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
     $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz]
 read_liberty $lib_dir/fakeram7_2048x39.lib
+read_liberty $lib_dir/fakeregfile_128x64.lib
 
 # ----------------------------------------------------------------------------
 # Design
