@@ -65,7 +65,7 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 # Lint: every shipped build
 # ----------------------------------------------------------------------------
-lint: $(foreach build,$(BUILDS),lint-$(call tag,$(build))) lint-format tf-lint
+lint: $(foreach build,$(BUILDS),lint-$(call tag,$(build))) lint-format tf-lint cdb-lint
 
 lint-%:
 	@mkdir -p $(BUILD)/lint; log=$(BUILD)/lint/$*.log; \
@@ -87,7 +87,7 @@ params-of:
 # ----------------------------------------------------------------------------
 # Elaboration check: no latch, loop, undriven or multiply driven net
 # ----------------------------------------------------------------------------
-elab: $(foreach build,$(BUILDS),elab-$(call tag,$(build))) tf-elab
+elab: $(foreach build,$(BUILDS),elab-$(call tag,$(build))) tf-elab cdb-elab
 
 elab-%:
 	@mkdir -p $(BUILD)/elab; log=$(BUILD)/elab/$*.log; \
