@@ -422,6 +422,58 @@ tf-gates: $(TF_GATE_NET)
 	done; exit $$status
 
 # ----------------------------------------------------------------------------
+# Hit buffer (ahs_cdb_top): lint, elaboration and synthesis
+# ----------------------------------------------------------------------------
+CDB_TOP         := ahs_cdb_top
+CDB_RTL_F       := rtl/cdb/ahs_cdb.f
+CDB_MACRO_PORTS := syn/macros/fakeregfile_128x64.v
+CDB_END_BUILDS  := PAIRS=16 DEPTH=256 DEPTH=4096
+CDB_BUILDS      := default $(CDB_END_BUILDS)
+
+.PHONY: cdb-lint cdb-lint-format cdb-elab cdb-synth
+
+cdb-lint: $(foreach build,$(CDB_BUILDS),cdb-lint-$(call tag,$(build))) cdb-lint-format
+
+cdb-lint-%:
+	@mkdir -p $(BUILD)/lint; log=$(BUILD)/lint/cdb_$*.log; \
+	{ verilator --lint-only -Wall $(WAIVERS) -f $(CDB_RTL_F) $(CDB_MACRO_PORTS) --top-module $(CDB_TOP) \
+	    $(call params,$(call untag,$*)) && \
+	  slang -Irtl/include -Irtl/cdb/include $(filter-out +incdir%,$(shell cat $(CDB_RTL_F))) $(CDB_MACRO_PORTS) \
+	    --top $(CDB_TOP) -Werror=default -q $(call params,$(call untag,$*)); } > $$log 2>&1 \
+	  && echo "PASS lint cdb $(call untag,$*)" || { cat $$log; echo "FAIL lint cdb $(call untag,$*) ($$log)"; exit 1; }
+
+cdb-lint-format:
+	@for file in $(filter-out +incdir%,$(shell cat $(CDB_RTL_F))); do \
+	  verible-verilog-format --indentation_spaces=4 --inplace=false $$file | diff -q $$file - > /dev/null \
+	    || { echo "FAIL lint cdb format: $$file is not in the Verible format"; exit 1; }; \
+	done; echo "PASS lint cdb format"
+
+cdb-elab: $(foreach build,$(CDB_BUILDS),cdb-elab-$(call tag,$(build)))
+
+cdb-elab-%: MACRO_PORTS = $(CDB_MACRO_PORTS)
+cdb-elab-%:
+	@mkdir -p $(BUILD)/elab; log=$(BUILD)/elab/cdb_$*.log; \
+	$(call elab_run,$(CDB_TOP),$(CDB_RTL_F) $(call params,$(call untag,$*)),$$log) \
+	  && echo "PASS elab cdb $(call untag,$*)" || { cat $$log; echo "FAIL elab cdb $(call untag,$*) ($$log)"; exit 1; }
+
+# Synthesis of the default build, or of one unit with UNIT=module, at 125 MHz
+CDB_SYN_ENV = SYN_TOP=$(or $(UNIT),$(CDB_TOP)) SYN_FILES=$(CDB_RTL_F) SYN_SDC=syn/ahs_cdb_top.sdc SYN_CLOCKS=clk
+CDB_SYN_DIR = $(BUILD)/cdb_synth/$(or $(UNIT),$(CDB_TOP))
+
+cdb-synth:
+	@mkdir -p $(CDB_SYN_DIR)
+	$(CDB_SYN_ENV) $(call synth_run,$(CDB_SYN_DIR),$(CDB_SYN_DIR)/synth.log) || (tail -40 $(CDB_SYN_DIR)/synth.log; exit 1)
+	@slack=$$(grep -m1 -Eo '^ *-?[0-9.]+ +slack' $(CDB_SYN_DIR)/setup_clk.rpt | awk '{print $$1}'); \
+	  [ -n "$$slack" ] || { echo "synth: no slack found for clk"; exit 1; }; \
+	  echo "worst setup slack clk: $$slack ps"; \
+	  hold=$$(grep -m1 -Eo '^ *-?[0-9.]+ +slack' $(CDB_SYN_DIR)/hold.rpt | awk '{print $$1}'); \
+	  [ -n "$$hold" ] || { echo "synth: no hold slack found"; exit 1; }; \
+	  echo "worst hold slack: $$hold ps"; \
+	  echo "worst setup slack by unit, clk (ps):"; \
+	  set -o pipefail; $(call unit_slack,$(CDB_SYN_DIR)/endpoints_clk.rpt) || exit 1
+	@grep -m1 -E '^ +[0-9]+ +[0-9.]+ cells' $(CDB_SYN_DIR)/cells.rpt | awk '{print "cells:", $$1, "area:", $$2}'
+
+# ----------------------------------------------------------------------------
 # Chained test: the sorter's slices into the track finder
 # ----------------------------------------------------------------------------
 CHAIN_F          := dv/chain/chain.f
