@@ -87,7 +87,9 @@ first clock out of reset is the first clock in which the block's own reset
 is released. While the block is in reset ``eoc_read`` and ``apb_pready``
 are low, ``link_data`` is 0xBC with ``link_k`` high, ``ts_gray`` is 0, and
 ``trigger``, ``ts_reset`` and every EoC return are ignored. No port
-accepts a transfer while the block is in reset.
+accepts a transfer while the block is in reset. From the first clock out
+of reset every input is taken: an APB setup phase, a trigger, a TS_RESET
+pulse, and the pending flags for the read in the next clock.
 
 A reset returns every register to its reset value and clears every
 counter, the buffer, the output FIFO, the decision ring, the trigger
@@ -208,7 +210,7 @@ Here level(k) is the buffer level in clock k (section 7.1) and W(k) is 1
 when a kept hit is written to the buffer in clock k. A kept hit is written
 to the buffer in clock r + 2 together with its birth time,
 now(r + 1) - age at read, modulo 2^17. Its true age in any later clock k
-is now(k) - birth, modulo 2^17. Every returned hit is counted in HITS_READ,
+is now(k) - birth, modulo 2^17. Every valid return is counted in HITS_READ,
 and an empty read in EMPTY_READS.
 
 6 Triggers and Decisions
@@ -229,10 +231,12 @@ arrives in the clock whose tick is x + DECIDE_AGE.
 
 The decision ring holds one bit per tick value, 2048 bits. In every clock k
 the block writes the ring bit of tick x = tick(k) - DECIDE_AGE (modulo
-2048) at the end of clock k. The bit is set when a trigger in one of the
-clocks k - WINDOW + 1 to k, after the last clear, selects x, and is clear
-otherwise. A tick's bit is final when it is written, and it can be read
-from clock k + 1 until it is written again 2048 clocks later.
+2048) at the end of clock k. The bit is set when a trigger arrived in one
+of the clocks k - WINDOW + 1 to k after the last clear, because exactly
+these triggers select x, and it is clear otherwise. A trigger in clock c
+therefore sets the bits of its WINDOW ticks at the ends of clocks c to
+c + WINDOW - 1. A tick's bit is final when it is written, and it can be
+read from clock k + 1 until it is written again 2048 clocks later.
 
 Triggers are recorded in every clock, enabled or not, so hits that are
 still in the buffer after ENABLE is cleared are decided against every
@@ -254,10 +258,10 @@ while the age is at most DECIDE_AGE + 2048, which every decided hit meets
 because its age is at most AGE_LIMIT. In triggerless mode (CTRL.MODE = 1)
 every hit is due at once and matched.
 
-A hit in the buffer is decided by the rule of section 7.2, so a hit that is
-read in the clock in which its ring bit becomes final, or later, has the
-same single outcome as any other hit: it is matched when its ring bit is
-set in its decision clock.
+A hit that is read in the clock in which its ring bit becomes final, or
+later, is due at once and is decided by section 7.2 like any other hit. It
+is matched when its ring bit is set in its decision clock and discarded
+otherwise.
 
 7 Hit Buffer
 ============
@@ -303,8 +307,8 @@ can expire while it waits.
 The longest wait in the buffer comes with a saturated link at
 FRAME_MAX = 1, where the output FIFO takes one hit per 9 clocks. A hit then
 waits less than HEAD_DELAY + (DEPTH + OUT_DEPTH + 1) x 9 clocks, 37,164
-clocks at DEPTH = 4096. With A_READ_MAX below 2,048, every true age at a decision is
-below 2^16, and the 17-bit birth time keeps it exact.
+clocks at DEPTH = 4096. With A_READ_MAX below 2,048, every true age at a
+decision is below 2^16, and the 17-bit birth time keeps it exact.
 
 8 Output Link
 =============
