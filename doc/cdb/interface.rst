@@ -119,7 +119,7 @@ the block does the following:
   flushed and counted as FLUSHED;
 * every hit in the output FIFO that is not part of a frame that started
   before e is flushed and counted as FLUSHED;
-* no hit is decided, and a frame starts only as a keepalive frame;
+* no hit is decided and no frame starts;
 * the decision ring and the trigger history are cleared at the end of e;
 * returned hits classified from clock e on are compared with the new
   epoch bit.
@@ -336,23 +336,18 @@ The block fixes the following:
 ----------------
 
 The framer chooses in each clock the byte that ``link_data`` shows in the
-next clock. The framer is between frames after reset and in every clock
-that does not carry a choice for a frame. A frame starts in clock s when
-the framer is between frames in clock s and either out_level(s) is not zero
-or a keepalive frame is due (section 8.3). In a TS_RESET event clock the
-output FIFO counts as empty, so a frame starts there only as a keepalive
-frame. The frame's n and epoch bit are fixed in clock s.
+next clock. A frame starts in clock s when ``link_data`` shows a K28.5 in
+clock s that is not part of a frame, clock s is not a TS_RESET event clock,
+and either out_level(s) is not zero or a keepalive frame is due (section
+8.3). That K28.5 is the frame's comma, and the frame's n and epoch bit are
+fixed in clock s. The frame then shows the counter in clock
+s + 1, the count/epoch byte in clock s + 2, byte j of hit i in clock
+s + 3 + 4i + j, and the CRC bytes in clocks s + 3 + 4n and s + 4 + 4n.
+Clock s + 5 + 4n shows a K28.5 again, and it can start the next frame, so
+a saturated link carries frames back to back, each 5 + 4n clocks long.
 
-The bytes of a frame that starts in clock s are on ``link_data`` as
-follows: the comma in clock s + 1, the counter in s + 2, the count/epoch
-byte in s + 3, byte j of hit i in s + 4 + 4i + j, and the CRC bytes in
-s + 4 + 4n and s + 5 + 4n. The framer is between frames again in clock
-s + 5 + 4n, so a saturated link carries frames back to back, each 5 + 4n
-clocks long. Between frames ``link_data`` shows K28.5.
-
-Hit i of the frame leaves the output FIFO at the end of clock s + 3 + 4i,
-when its first byte is chosen, and is counted as SENT then. Hits leave the
-output FIFO in the order in which they entered it.
+Hit i of the frame leaves the output FIFO at the end of clock s + 5 + 4i,
+when its last byte is chosen, and is counted as SENT then. Hits leave the output FIFO in the order in which they entered it.
 
 8.3 Keepalive frames
 --------------------
@@ -372,7 +367,7 @@ apart. With IDLE_FRAME = 0 no keepalive frame is sent.
 The output FIFO holds OUT_DEPTH = 32 hits. out_level(k) counts the hits
 that entered it at the end of clocks before k and did not leave it at the
 end of clocks before k, including the hits of the frame being sent whose
-first byte has not yet been chosen.
+last byte has not yet been chosen.
 
 9 Registers
 ===========
@@ -514,7 +509,7 @@ HITS_READ equals the sum of counters 1 to 9 once the block is idle.
 =========== ====================================================================
 Outcome     Cause
 =========== ====================================================================
-SENT        Matched, and its first byte was chosen for the link
+SENT        Matched, and its last byte was chosen for the link
 DISCARDED   Due with its ring bit clear, in triggered mode
 DISABLED    Classified while ENABLE is clear
 MASKED      Classified while its pair is disabled
@@ -540,9 +535,9 @@ A hit that enters the output FIFO at the end of clock d has its frame's
 last byte on the link no later than clock d + B_F. In the worst case the
 FIFO holds 31 hits ahead of it, one frame of FRAME_MAX hits has just
 started, and every later frame carries FRAME_MAX hits. For FRAME_MAX = F
-the bound is at most (5 + 4F) x (1 + ceil(32 / F)) - 4 clocks, and it is
-exact when F divides 32: B_F = 203 at F = 16 and 293 at F = 1. At F = 16
-the worst case is a frame of 16 hits that started in clock d - 4, whose
+the bound is at most (5 + 4F) x (1 + ceil(32 / F)) - 7 clocks, and it is
+exact when F divides 32: B_F = 200 at F = 16 and 290 at F = 1. At F = 16
+the worst case is a frame of 16 hits that started in clock d - 6, whose
 first hit has left, and 16 hits not yet in a frame ahead of the new one,
 which then ends in the third frame. No hit is therefore sent older
 than AGE_LIMIT + B_F at the clock of its frame's last byte.
@@ -565,9 +560,9 @@ unwraps every hit younger than 2,032 ticks exactly (its section Unwrap),
 which this relation keeps.
 
 At the reset values of both blocks (L = 750, AGE_LIMIT = 496,
-FRAME_MAX = 16) the left side is 699 + P_LINK + OFFSET against 719, so the
-system must keep P_LINK + OFFSET at or below 20 clocks. At FRAME_MAX = 1
-the bound leaves AGE_LIMIT at most 426 - P_LINK - OFFSET, which needs
+FRAME_MAX = 16) the left side is 696 + P_LINK + OFFSET against 719, so the
+system must keep P_LINK + OFFSET at or below 23 clocks. At FRAME_MAX = 1
+the bound leaves AGE_LIMIT at most 429 - P_LINK - OFFSET, which needs
 LATENCY + WINDOW lowered from its reset value.
 
 11.3 Choice of the reset values
@@ -591,8 +586,8 @@ these:
   epoch bit. A hit classified as kept in clock e - 1 is written in clock e
   and flushed.
 * A head that would be decided in a TS_RESET event clock is flushed.
-* A keepalive frame due in a TS_RESET event clock starts in it, empty and
-  with the new epoch bit, and hits in the output FIFO then are flushed.
+* A keepalive frame due in a TS_RESET event clock starts in a later clock,
+  with the new epoch bit.
 * A settings write whose access cycle is clock e or e - 1 takes effect,
   and both clears of the ring happen. A TS_RESET never makes the block
   busy, so it does not change the answer of a settings write.
