@@ -79,7 +79,7 @@ module ahs_cdb_buffer_chk #(
         end
     end
 
-    assign checking = armed_q && active_q;
+    assign checking = armed_q && (active_q === 1'b1);
 
     // Level after this clock's write and decision
     wire [LEVEL_W:0] level_after = {1'b0, level} + {{LEVEL_W{1'b0}}, wr_valid} - {{LEVEL_W{1'b0}}, head_leaves};
@@ -98,19 +98,25 @@ module ahs_cdb_buffer_chk #(
     // ------------------------------------------------------------------------
     // Scoreboard of the hits in the buffer, in write order
     // ------------------------------------------------------------------------
-    // Each entry keeps the clock of its write
-    reg     [ENTRY_W-1:0] expect_rows  [$];
-    reg     [  ROW_W-1:0] expect_head;
-    reg     [       63:0] expect_clock;
-    reg                   expect_known;
-    reg                   head_allowed;
-    integer               expect_count;
-    reg     [       63:0] clock_q;
+    // Each entry keeps the clock of its write. The queue figures are copied
+    // to flops at every edge, so the assertions sample them like any other
+    // state.
+    reg [ENTRY_W-1:0] expect_rows[$];
+    reg [ROW_W-1:0] expect_head_q;
+    reg [63:0] expect_clock_q;
+    reg expect_known_q;
+    integer expect_count_q;
+    reg [63:0] clock_q;
+    wire head_allowed = expect_known_q && (clock_q >= expect_clock_q + HEAD_DELAY);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             expect_rows.delete();
-            clock_q <= 64'd0;
+            clock_q        <= 64'd0;
+            expect_head_q  <= {ROW_W{1'b0}};
+            expect_clock_q <= 64'd0;
+            expect_known_q <= 1'b0;
+            expect_count_q <= 0;
         end else begin
             clock_q <= clock_q + 64'd1;
             if (ts_reset_event) begin
@@ -123,15 +129,11 @@ module ahs_cdb_buffer_chk #(
                     expect_rows.push_back({clock_q, wr_birth, wr_hit});
                 end
             end
+            expect_count_q <= expect_rows.size();
+            expect_known_q <= (expect_rows.size() != 0);
+            expect_head_q  <= (expect_rows.size() != 0) ? expect_rows[0][ROW_W-1:0] : {ROW_W{1'b0}};
+            expect_clock_q <= (expect_rows.size() != 0) ? expect_rows[0][ENTRY_W-1:ROW_W] : 64'd0;
         end
-    end
-
-    always @(*) begin
-        expect_count = expect_rows.size();
-        expect_known = (expect_count != 0);
-        expect_head  = expect_known ? expect_rows[0][ROW_W-1:0] : {ROW_W{1'b0}};
-        expect_clock = expect_known ? expect_rows[0][ENTRY_W-1:ROW_W] : 64'd0;
-        head_allowed = expect_known && (clock_q >= expect_clock + HEAD_DELAY);
     end
 
     // ------------------------------------------------------------------------
@@ -163,7 +165,7 @@ module ahs_cdb_buffer_chk #(
     else $error("level differs from the rows stored and held");
 
     a_level_scoreboard :
-    assert property (@(posedge clk) disable iff (!checking) level == expect_count[LEVEL_W-1:0])
+    assert property (@(posedge clk) disable iff (!checking) level == expect_count_q[LEVEL_W-1:0])
     else $error("level differs from the hits written and not decided");
 
     a_empty_flag :
@@ -208,7 +210,7 @@ module ahs_cdb_buffer_chk #(
 
     a_head_in_order :
     assert property (@(posedge clk) disable iff (!checking)
-        head_valid |-> expect_known && {head_birth, head_hit} == expect_head)
+        head_valid |-> expect_known_q && {head_birth, head_hit} == expect_head_q)
     else $error("head differs from the oldest hit written");
 
     // ------------------------------------------------------------------------

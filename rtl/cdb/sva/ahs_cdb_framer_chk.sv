@@ -73,7 +73,7 @@ module ahs_cdb_framer_chk (
         end
     end
 
-    assign checking = armed_q && active_q;
+    assign checking = armed_q && (active_q === 1'b1);
 
     // ------------------------------------------------------------------------
     // CRC-16-CCITT, one byte, most significant bit first
@@ -190,18 +190,17 @@ module ahs_cdb_framer_chk (
         end
     end
 
-    // Hits in the FIFO in entry order, and hits taken and not yet on the link
-    reg     [31:0] entries       [$];
-    reg     [31:0] taken         [$];
+    // Hits in the FIFO in entry order, and hits taken and not yet on the
+    // link. The queue figures are copied to flops at every edge, so the
+    // assertions sample them like any other state.
+    reg     [31:0] entries                                                      [$];
+    reg     [31:0] taken                                                        [$];
     reg     [23:0] wire_hit_q;
-    reg            pop_in_order;
     reg            wire_in_order;
-    integer        entry_count;
-
-    always @(*) begin
-        entry_count  = entries.size();
-        pop_in_order = (entry_count != 0) && (fifo_head == entries[0]);
-    end
+    reg     [31:0] entry_front_q;
+    reg            entry_known_q;
+    integer        entry_count_q;
+    wire           pop_in_order = entry_known_q && (fifo_head == entry_front_q);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -209,6 +208,9 @@ module ahs_cdb_framer_chk (
             taken.delete();
             wire_hit_q    <= 24'd0;
             wire_in_order <= 1'b1;
+            entry_front_q <= 32'd0;
+            entry_known_q <= 1'b0;
+            entry_count_q <= 0;
         end else begin
             if (pop && entries.size() != 0) begin
                 taken.push_back(entries.pop_front());
@@ -221,6 +223,9 @@ module ahs_cdb_framer_chk (
             if (push) begin
                 entries.push_back(of_hit);
             end
+            entry_count_q <= entries.size();
+            entry_known_q <= (entries.size() != 0);
+            entry_front_q <= (entries.size() != 0) ? entries[0] : 32'd0;
             wire_in_order <= 1'b1;
             if (wire_q == WIRE_HITS) begin
                 wire_hit_q <= {wire_hit_q[15:0], link_data};
@@ -287,7 +292,7 @@ module ahs_cdb_framer_chk (
     else $error("hit taken out of entry order");
 
     a_entries :
-    assert property (@(posedge clk) disable iff (!checking) {26'd0, level} == entry_count)
+    assert property (@(posedge clk) disable iff (!checking) {26'd0, level} == entry_count_q)
     else $error("FIFO level differs from the hits entered and not taken or flushed");
 
     a_pointers :
