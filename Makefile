@@ -477,7 +477,7 @@ cdb-synth:
 # Chained test: the sorter's slices into the track finder
 # ----------------------------------------------------------------------------
 CHAIN_F          := dv/chain/chain.f
-CHAIN_TESTS      := chain chain_bp chain_reset chain_reset_sorter
+CHAIN_TESTS      := chain chain_bp chain_reset chain_reset_sorter chain_reset_link
 
 # These also run from a random start state of the design
 CHAIN_RANDOM_TESTS := chain chain_reset

@@ -497,7 +497,14 @@ that it takes, which may fail a slice as ORDER. The test
 ``chain_reset_sorter`` pulls the sorter's sort-domain reset pin low alone
 at the same points instead. The sorter then loses what its store held and
 cuts the slice on its output, and the finder fails that slice as ORDER
-when the next header arrives. ``chain`` and ``chain_reset`` also run from a
+when the next header arrives. The test ``chain_reset_link`` pulls the
+sorter's link-domain reset pin low alone at the same points, for 2 and then
+32 link clocks, while the links keep sending. The sorter's run ends, its
+ring is flushed into the finder as a burst of slices, and the testbench
+waits for the sorter to go idle, realigns the sensors with a TS_RESET,
+locks the links and starts a new run, as the sorter's own reset tests do.
+The traffic then lasts one lateness longer after each reset, so that
+slices with hits reach the finder again. ``chain`` and ``chain_reset`` also run from a
 random start state of the design, in Verilator with every flop random and
 in the four-state simulator with the finder's flops random.
 
@@ -515,8 +522,9 @@ Sorter output  The sorter's sink, which sees every beat that the finder
                predicts the bucket of every hit that left and the trailer
                drops by cause. Input equals output plus the counted drops,
                and the statistics of every link agree with the model. After
-               a sorter reset only the sort-side statistics are compared,
-               because the link-side ones do not restart.
+               a reset of either of the sorter's domains only the sort-side
+               statistics are compared, because the two sides no longer
+               restart together.
 Handshake      A slice beat that waits for the finder stays stable.
 Packets        The finder's model, fed with the beats that the finder
                accepted, predicts every packet bit for bit, with the track
@@ -542,7 +550,7 @@ Acceptance     Every generated track whose three hits the sorter delivered,
 ============== ===============================================================
 
 The make target ``chain-test`` builds one Verilator binary and runs the
-four tests in both simulators, and ``chain`` and ``chain_reset`` again from
+five tests in both simulators, and ``chain`` and ``chain_reset`` again from
 a random start state. A run passes when it exits without an error and its
 last line reports zero failed checks.
 
@@ -586,11 +594,41 @@ sort-domain reset of the sorter loses the hits that its store holds, so
 half of the hits of ``chain_reset_sorter`` never leave it, and the sorter's
 model accounts for every hit that does.
 
+The test ``chain_reset_link`` was added later and run with seed 1 in both
+simulators (``make chain-test`` targets
+``chain/sim/logs/chain_reset_link.verilator.log`` and ``.sim.log``) on the
+committed RTL of release 1.0, without the pair cut. Both simulators give
+the figures below, and the run passes with 86,860 checks.
+
+=================================================== ============
+Figure                                              chain_reset
+                                                    _link
+=================================================== ============
+Hits sent by the links                              11,820
+Slices out of the sorter                            944
+Hits out of the sorter                              8,414
+Packets out of the finder                           944
+Tracks checked against double precision             2,368
+Generated tracks                                    1,279
+Delivered whole by the sorter                       861
+Found by the finder                                 856
+Delivered, not found, cap drop                      5
+Slice beat waiting for the finder, share of the     11.52 %
+clocks of full slices
+=================================================== ============
+
+Every hit between the receivers and the routers is lost at a link-domain
+reset and counted nowhere, and the hits sent between the reset and the next
+RUN_START are not sorted, so a third of the tracks are not delivered whole.
+The flush after each reset sends the stored slices back to back, which
+holds the sorter's output at the finder's input more often than in
+``chain``.
+
 8.5 Not Run
 -----------
 
 The chained tests run one seed in CI, at the default builds only. The
-link-domain reset of the sorter is not applied, the sorter's flops start
+sorter's flops start
 from a random state only in Verilator, and the backpressure of
 ``chain_bp`` is too short to fill the sorter's ring. The latency and
 throughput targets of either block are not checked here, because the

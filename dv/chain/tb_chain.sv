@@ -284,6 +284,7 @@ module tb_chain;
               "slice beat changed or withdrawn while the finder held ready low");
       end
       if (run_window) run_cycles++;
+      if (sorter_sort_rst_n === 1'b1 && slice_tready !== 1'b1) axis_low_at.push_back($time);
       if (run_window && slice_tvalid === 1'b1 && slice_tready !== 1'b1) slice_held_cycles++;
       hold_valid = (slice_tvalid === 1'b1) && (slice_tready !== 1'b1);
       hold_data  = slice_tdata;
@@ -309,6 +310,7 @@ module tb_chain;
   // Resets in mid-traffic, and the steps and packets they cost
   int     finder_resets;
   int     sorter_resets;
+  int     link_resets;
   int     steps_before_reset;
   int     packets_lost;
   bit     found[string];
@@ -877,6 +879,41 @@ module tb_chain;
     $display("[%0t] sorter reset %0d: pin low %0d clocks", $time, sorter_resets, clocks);
   endtask
 
+  // A link-domain reset of the sorter ends its run, and the ring is flushed
+  // into the finder. The run is set up again as the sorter's own testbench
+  // does, with a TS_RESET to realign the sensors, lock and RUN_START.
+  task automatic link_reset_pulse(input int clocks);
+    bit [31:0] value;
+    int        waited;
+    @(negedge link_clk);
+    link_reset_on.push_back($time);
+    link_rst_n = 1'b0;
+    link_resets++;
+    repeat (clocks) @(negedge link_clk);
+    link_rst_n = 1'b1;
+    link_reset_off.push_back($time);
+    epoch_new(link_edge_at($time) + 3, 1'b0, 1'b0);
+    $display("[%0t] sorter link-domain reset %0d: pin low %0d link clocks", $time, link_resets, clocks);
+
+    // Flush of the ring, then a new run
+    repeat (17) @(posedge link_clk);
+    check(run_active === 1'b0, "run_active set after a link-domain reset");
+    waited = 0;
+    do begin
+      sort_read(AHS_REG_STATUS, value);
+      waited++;
+    end while ((value[AHS_STATUS_RUNNING] || value[AHS_STATUS_FLUSHING] || value[AHS_STATUS_LINK_RESET]) &&
+               waited < 20000);
+    check(!value[AHS_STATUS_RUNNING] && !value[AHS_STATUS_FLUSHING] && !value[AHS_STATUS_LINK_RESET],
+          $sformatf("sorter STATUS 0x%02x after the flush of a link-domain reset, expected idle", value));
+    run_command(AHS_CMD_TS_RESET);
+    wait_cmd_done();
+    lock_links();
+    run_command(AHS_CMD_RUN_START);
+    wait_cmd_done();
+    check(run_active === 1'b1, "run_active not set after RUN_START following a link-domain reset");
+  endtask
+
   // Steps taken before the reset and packets that never left are kept apart,
   // and the finder is set up again from the first clock after the pin rises,
   // while the sorter offers its stream
@@ -901,7 +938,11 @@ module tb_chain;
   // ==========================================================================
   // The chained run
   // ==========================================================================
-  task automatic test_chain(input real track_ready, input int resets = 0, input bit sorter_side = 1'b0);
+  localparam int RESET_FINDER      = 0;
+  localparam int RESET_SORTER_SORT = 1;
+  localparam int RESET_SORTER_LINK = 2;
+
+  task automatic test_chain(input real track_ready, input int resets = 0, input int side = RESET_FINDER);
     int        traffic_us;
     longint    waited;
     int        quiet;
@@ -940,8 +981,15 @@ module tb_chain;
     run_window = 1'b1;
     for (int r = 0; r < resets; r++) begin
       #((longint'(traffic_us) * 1000000 - longint'(LATENESS) * LINK_PERIOD) / (resets + 1));
-      if (sorter_side) sorter_reset_pulse(2 + 7 * r);
-      else finder_reset_pulse(2 + 7 * r);
+      case (side)
+        RESET_SORTER_SORT: sorter_reset_pulse(2 + 7 * r);
+        RESET_SORTER_LINK: begin
+          link_reset_pulse(2 + 30 * r);
+          // Slices with hits leave again one lateness after RUN_START
+          #(longint'(LATENESS) * LINK_PERIOD);
+        end
+        default: finder_reset_pulse(2 + 7 * r);
+      endcase
     end
     #((longint'(traffic_us) * 1000000 - longint'(LATENESS) * LINK_PERIOD) / (resets + 1));
     $display("[%0t] traffic: %0d hits in %0d us, %0d tracks", $time, hit_log.size(), traffic_us, tracks.size());
@@ -973,7 +1021,7 @@ module tb_chain;
 
     // Sorter: output against its model, trailers and statistics
     run_model();
-    check_sorter_stats(sorter_resets == 0);
+    check_sorter_stats(sorter_resets == 0 && link_resets == 0);
     sort_read(AHS_REG_STATUS, value);
     check(value[AHS_STATUS_RUNNING] == 1'b0, "sorter still running after DRAIN");
 
@@ -1025,7 +1073,8 @@ module tb_chain;
       "chain":    test_chain(1.0);
       "chain_bp": test_chain(0.25);
       "chain_reset": test_chain(1.0, 2);
-      "chain_reset_sorter": test_chain(1.0, 2, 1'b1);
+      "chain_reset_sorter": test_chain(1.0, 2, RESET_SORTER_SORT);
+      "chain_reset_link": test_chain(1.0, 2, RESET_SORTER_LINK);
       default:    check(1'b0, $sformatf("no test named %s", test_name));
     endcase
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
