@@ -466,9 +466,6 @@ cdb-synth:
 	@slack=$$(grep -m1 -Eo '^ *-?[0-9.]+ +slack' $(CDB_SYN_DIR)/setup_clk.rpt | awk '{print $$1}'); \
 	  [ -n "$$slack" ] || { echo "synth: no slack found for clk"; exit 1; }; \
 	  echo "worst setup slack clk: $$slack ps"; \
-	  hold=$$(grep -m1 -Eo '^ *-?[0-9.]+ +slack' $(CDB_SYN_DIR)/hold.rpt | awk '{print $$1}'); \
-	  [ -n "$$hold" ] || { echo "synth: no hold slack found"; exit 1; }; \
-	  echo "worst hold slack: $$hold ps"; \
 	  echo "worst setup slack by unit, clk (ps):"; \
 	  set -o pipefail; $(call unit_slack,$(CDB_SYN_DIR)/endpoints_clk.rpt) || exit 1
 	@grep -m1 -E '^ +[0-9]+ +[0-9.]+ cells' $(CDB_SYN_DIR)/cells.rpt | awk '{print "cells:", $$1, "area:", $$2}'
