@@ -386,7 +386,7 @@ write, and a read of it returns zero.
 A write is checked against its rules in its setup cycle (``apb_psel`` high,
 ``apb_penable`` low) and takes effect at the end of its access cycle, the
 clock in which ``apb_pready`` is high. A write that answers PSLVERR
-changes nothing.
+changes nothing. A read returns the value of its first access cycle.
 
 9.2 Register map
 ----------------
@@ -642,3 +642,7 @@ System          Chained to one or two of the sorter's links at the reset
                 drops none of the block's hits as late, and sorts every sent
                 hit into the bucket that the sorter's model predicts
 =============== ================================================================
+
+The end builds run the same loads and are checked against the model, but
+the figures bind the default build only. At DEPTH = 256 the triggered load
+holds more hits than the buffer, so overflow drops are expected there.
