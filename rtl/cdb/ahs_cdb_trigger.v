@@ -24,25 +24,96 @@ module ahs_cdb_trigger (
     output wire        ev_trigger_disabled
 );
 
-    assign look_bit            = 1'b0;
-    assign ev_trigger          = 1'b0;
-    assign ev_trigger_disabled = 1'b0;
+    `include "ahs_cdb_defs.vh"
 
-    // Inputs are read once the body is in
-    wire unused_inputs = &{
-        1'b0,
-        clk,
-        rst_n,
-        trigger,
-        cfg_enable,
-        cfg_mode,
-        cfg_latency,
-        cfg_window,
-        cfg_decide_age,
-        settings_clear,
-        ts_reset_event,
-        tick,
-        look_ts
-    };
+    // ------------------------------------------------------------------------
+    // Local sizes
+    // ------------------------------------------------------------------------
+    // verilog_format: off
+    localparam TICK_W     = AHS_CDB_TICK_W;
+    localparam RING       = AHS_CDB_RING;
+    localparam WINDOW_MAX = AHS_CDB_WINDOW_MAX;
+    localparam AGE_W      = AHS_CDB_DECIDE_W;
+    // verilog_format: on
+
+    genvar slot;
+
+    // ------------------------------------------------------------------------
+    // Trigger history
+    // ------------------------------------------------------------------------
+    // Bit 0 of the window is the pulse of this clock, bit k the pulse of k
+    // clocks ago.
+    reg  [WINDOW_MAX-2:0] history_q;
+    wire [WINDOW_MAX-1:0] recent;
+    wire [WINDOW_MAX-1:0] in_window;
+    wire                  selected;
+    wire                  clear;
+
+    assign clear  = ts_reset_event || settings_clear;
+    assign recent = {history_q, trigger};
+
+    generate
+        for (slot = 0; slot < WINDOW_MAX; slot = slot + 1) begin : g_window
+            localparam [5:0] SLOT_INDEX = slot;
+            assign in_window[slot] = (SLOT_INDEX < cfg_window);
+        end
+    endgenerate
+
+    assign selected = |(recent & in_window);
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            history_q <= {(WINDOW_MAX - 1) {1'b0}};
+        end else if (clear) begin
+            history_q <= {(WINDOW_MAX - 1) {1'b0}};
+        end else begin
+            history_q <= recent[WINDOW_MAX-2:0];
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Decision ring
+    // ------------------------------------------------------------------------
+    // The bit of tick - DECIDE_AGE is written in every clock and read from
+    // the flops, so it is seen from the next clock on.
+    reg  [  RING-1:0] ring_q;
+    wire [TICK_W-1:0] write_ts;
+
+    assign write_ts = tick - {{(TICK_W - AGE_W) {1'b0}}, cfg_decide_age};
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ring_q <= {RING{1'b0}};
+        end else if (clear) begin
+            ring_q <= {RING{1'b0}};
+        end else begin
+            ring_q[write_ts] <= selected;
+        end
+    end
+
+    assign look_bit = ring_q[look_ts];
+
+    // ------------------------------------------------------------------------
+    // Events
+    // ------------------------------------------------------------------------
+    reg ev_trigger_q;
+    reg ev_trigger_disabled_q;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ev_trigger_q          <= 1'b0;
+            ev_trigger_disabled_q <= 1'b0;
+        end else begin
+            ev_trigger_q          <= trigger;
+            ev_trigger_disabled_q <= trigger && !cfg_enable;
+        end
+    end
+
+    assign ev_trigger          = ev_trigger_q;
+    assign ev_trigger_disabled = ev_trigger_disabled_q;
+
+    // The ring records in both modes, and LATENCY acts only through
+    // DECIDE_AGE.
+    wire unused_settings = &{1'b0, cfg_mode, cfg_latency};
 
 endmodule
