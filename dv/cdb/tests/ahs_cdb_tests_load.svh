@@ -1,0 +1,189 @@
+// ============================================================================
+// ahs_cdb_tests_load.svh : load, overload and expiry tests
+// ============================================================================
+/*verilator coverage_off*/
+
+localparam real RATE_TRIGGERED   = 80.0e6 / 125.0e6;
+localparam real RATE_TRIGGERLESS = 25.0e6 / 125.0e6;
+localparam real RATE_TRIGGER     = 1.0e6 / 125.0e6;
+
+// Clocks of a load run; +CLOCKS overrides
+function automatic int run_clocks(input int clocks);
+  int c;
+  if ($value$plusargs("CLOCKS=%d", c)) return c;
+  return clocks;
+endfunction
+
+// Buffer level from STATUS, polled while traffic runs
+longint full_since   = -1;
+longint full_longest = 0;
+bit     full_watch   = 1'b0;
+
+task automatic watch_full();
+  bit [31:0] status;
+  while (full_watch) begin
+    reg_read(R_STATUS, status);
+    if (int'(status[28:16]) >= DEPTH) begin
+      if (full_since < 0) full_since = cycle;
+      if (cycle - full_since > full_longest) full_longest = cycle - full_since;
+    end else begin
+      full_since = -1;
+    end
+  end
+endtask
+
+// Every sent hit no older than the limit when its frame ended
+function automatic void check_sent_ages(input longint limit, input string what);
+  int     over;
+  longint worst;
+  over  = 0;
+  worst = 0;
+  foreach (hits[id]) begin
+    longint age;
+    if (hits[id].sent_count == 0) continue;
+    age = hits[id].sent_cycle - hits[id].hit_cycle;
+    if (age > worst) worst = age;
+    if (age > limit && over++ < 5)
+      check(1'b0, $sformatf("%s: %s sent at age %0d, above %0d", what, hit_text(id), age, limit));
+  end
+  check(over == 0, $sformatf("%s: %0d sent hits older than %0d clocks at their frame's end", what, over, limit));
+  $display("%s: oldest sent hit %0d clocks from its pixel to its frame's end (limit %0d)", what, worst, limit);
+endfunction
+
+// ============================================================================
+// triggered: 80 Mhit/s, triggers at 1 MHz, LATENCY 400, WINDOW 4
+// ============================================================================
+task automatic test_triggered();
+  longint value[CNT_N];
+  longint from;
+  int     clocks;
+  clocks = run_clocks(60000);
+  start();
+  set_ctrl(1'b1, 1'b0);
+  hit_rate     = RATE_TRIGGERED;
+  trigger_rate = RATE_TRIGGER;
+  repeat (1000) @(negedge clk);
+  figures_start();
+  latency_on = 1'b1;
+  from       = cycle;
+  repeat (clocks) @(negedge clk);
+  figures_on = 1'b0;
+  hit_rate   = 0.0;
+  drain();
+  check_counters("triggered", value);
+  if (DEPTH >= 1024) begin
+    check(value[CNT_OVERFLOW] == 0, $sformatf("triggered: no overflow (%0d)", value[CNT_OVERFLOW]));
+    check(value[CNT_LATE] == 0, $sformatf("triggered: no late drop (%0d)", value[CNT_LATE]));
+    check(value[CNT_EXPIRED] == 0, $sformatf("triggered: no expired hit (%0d)", value[CNT_EXPIRED]));
+  end
+  score_windows(from, cycle, "triggered");
+  print_rate("triggered");
+  check(rate_reads == rate_clocks, "triggered: a read in every clock after one with three or more pairs pending");
+  $display("triggered: buffer peak %0d of DEPTH %0d", value[CNT_PEAK_LEVEL], DEPTH);
+  $display("triggered: overflow %0d, late %0d, expired %0d", value[CNT_OVERFLOW], value[CNT_LATE],
+           value[CNT_EXPIRED]);
+  print_link("triggered");
+  print_latency("triggered");
+endtask
+
+// ============================================================================
+// triggerless: 25 Mhit/s, every hit sent in read order
+// ============================================================================
+task automatic test_triggerless();
+  longint value[CNT_N];
+  int     clocks;
+  clocks = run_clocks(40000);
+  start();
+  configure(1'b1);
+  set_ctrl(1'b1, 1'b1);
+  hit_rate = RATE_TRIGGERLESS;
+  repeat (500) @(negedge clk);
+  figures_start();
+  latency_on = 1'b1;
+  link_busy  = 0;
+  link_clocks = 0;
+  link_hits  = 0;
+  repeat (clocks) @(negedge clk);
+  print_link("triggerless");
+  figures_on = 1'b0;
+  hit_rate   = 0.0;
+  drain();
+  check_counters("triggerless", value);
+  check(value[CNT_SENT] == value[CNT_HITS_READ],
+        $sformatf("triggerless: every hit read is sent (%0d of %0d)", value[CNT_SENT], value[CNT_HITS_READ]));
+  foreach (hits[id])
+    if (hits[id].return_cycle >= 0 && hits[id].sent_count != 1)
+      check(1'b0, $sformatf("triggerless: %s sent %0d times", hit_text(id), hits[id].sent_count));
+  print_rate("triggerless");
+  print_latency("triggerless");
+endtask
+
+// ============================================================================
+// Overload: every EoC pending at once until hits expire
+// ============================================================================
+task automatic overload_run(input bit mode, input string what);
+  longint value[CNT_N];
+  int     clocks;
+  clocks = run_clocks(30000);
+  start();
+  if (mode) configure(1'b1);
+  else configure(1'b0, LATENCY_RESET, WINDOW_MAX);
+  set_ctrl(1'b1, mode);
+  age_on       = 1'b1;
+  hit_rate     = 1.5;
+  trigger_rate = mode ? 0.0 : 10.0e6 / 125.0e6;
+  figures_start();
+  full_watch = 1'b1;
+  fork
+    watch_full();
+  join_none
+  repeat (clocks) @(negedge clk);
+  full_watch = 1'b0;
+  figures_on = 1'b0;
+  print_link(what);
+  hit_rate   = 0.0;
+  drain(400000);
+  check_counters(what, value);
+  check(value[CNT_OVERFLOW] > 0, $sformatf("%s: buffer overflow reached (%0d)", what, value[CNT_OVERFLOW]));
+  check(value[CNT_EXPIRED] > 0, $sformatf("%s: hits expired (%0d)", what, value[CNT_EXPIRED]));
+  check_sent_ages(set_age_limit + framer_bound_of(set_frame_max), what);
+  print_rate(what);
+  $display("%s: buffer peak %0d of DEPTH %0d, full for up to %0d clocks", what, value[CNT_PEAK_LEVEL], DEPTH,
+           full_longest);
+endtask
+
+task automatic test_overload_triggerless();
+  overload_run(1'b1, "overload_triggerless");
+endtask
+
+task automatic test_overload_triggered();
+  overload_run(1'b0, "overload_triggered");
+endtask
+
+// ============================================================================
+// expiry: FRAME_MAX 1 and a saturated link, at every DEPTH
+// ============================================================================
+task automatic test_expiry();
+  longint value[CNT_N];
+  int     clocks;
+  clocks = run_clocks(50000);
+  start();
+  configure(1'b1, LATENCY_RESET, WINDOW_RESET, AGE_LIMIT_MAX);
+  reg_write(R_FRAME_MAX, 1);
+  set_ctrl(1'b1, 1'b1);
+  age_on   = 1'b1;
+  hit_rate = 1.2;
+  full_watch = 1'b1;
+  fork
+    watch_full();
+  join_none
+  repeat (clocks) @(negedge clk);
+  full_watch = 1'b0;
+  hit_rate   = 0.0;
+  drain(400000);
+  check_counters("expiry", value);
+  check(value[CNT_EXPIRED] > 0, $sformatf("expiry: hits expired (%0d)", value[CNT_EXPIRED]));
+  check_sent_ages(set_age_limit + framer_bound_of(1), "expiry");
+  $display("expiry: buffer peak %0d of DEPTH %0d, full for up to %0d clocks", value[CNT_PEAK_LEVEL], DEPTH,
+           full_longest);
+endtask
