@@ -97,7 +97,7 @@ elab-%:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: test-builds test-header test-unit test-top test-random test-ends tf-test chain-test
+test: test-builds test-header test-unit test-top test-random test-ends tf-test chain-test cdb-test
 
 # Runs of one testbench in both simulators and from a random start state:
 # $(call run_rules,LOGS,BINARY,FILELIST,TOP,DUT,COVERAGE,KNOWN_FAIL)
@@ -471,6 +471,104 @@ cdb-synth:
 	@grep -m1 -E '^ +[0-9]+ +[0-9.]+ cells' $(CDB_SYN_DIR)/cells.rpt | awk '{print "cells:", $$1, "area:", $$2}'
 
 # ----------------------------------------------------------------------------
+# Hit buffer tests
+# ----------------------------------------------------------------------------
+CDB_SVA         := $(sort $(wildcard rtl/cdb/sva/*.sv))
+CDB_TB_F        := dv/cdb/tb/tb.f
+CDB_MACRO_MODEL := dv/models/fakeregfile_128x64.v
+
+# Top-level tests of the hit buffer, run in both simulators
+CDB_TESTS := regs smoke triggered triggerless overload_triggerless overload_triggered expiry settings \
+             enable_wait enable_traffic pair_enable buffer_full ts_reset keepalive reset corners
+
+# Every test runs again from a random start state of the design in Verilator,
+# and these also in the four-state simulator
+CDB_RANDOM_TESTS := smoke triggered ts_reset reset corners
+
+# Tests run at every end build in both simulators, and as build:test the
+# saturated link at FRAME_MAX 1 with the deepest buffer
+CDB_END_TESTS := triggered corners
+CDB_END_EXTRA := DEPTH=4096:expiry
+
+# Failing tests kept in the suite; each one is listed in the README, as test,
+# test:simulator or, at an end build, test:build
+CDB_KNOWN_FAIL :=
+
+CDB_SIM       = $(BUILD)/cdb
+CDB_SOURCES   = $(shell cat $(CDB_RTL_F) $(CDB_TB_F) | grep -v '^+') $(CDB_SVA) $(CDB_MACRO_MODEL) \
+                $(wildcard dv/cdb/tests/*.svh)
+CDB_VERILATED = $(CDB_SIM)/verilator/Vtb_cdb_top
+CDB_END_DIR   = $(CDB_SIM)/ends
+CDB_END_BINS  = $(foreach build,$(CDB_END_BUILDS),$(CDB_END_DIR)/$(call tag,$(build))/Vtb_cdb_top)
+
+.PHONY: cdb-test cdb-test-top cdb-test-random cdb-test-ends cdb-test-header cdb-test-builds
+
+CDB_LIST = ( cat $(CDB_RTL_F); echo $(CDB_MACRO_MODEL); printf '%s\n' $(CDB_SVA); cat $(CDB_TB_F) )
+
+$(CDB_SIM)/all.f: $(CDB_RTL_F) $(CDB_TB_F) $(CDB_SVA)
+	@mkdir -p $(@D)
+	@$(CDB_LIST) > $@
+
+$(CDB_VERILATED): $(CDB_RTL_F) $(CDB_TB_F) $(CDB_SOURCES)
+	@mkdir -p $(@D); $(CDB_LIST) > $(@D).f
+	@$(VERILATOR_SIM) -f $(@D).f --top-module tb_cdb_top --Mdir $(@D) -o $(@F) \
+	    > $(CDB_SIM)/verilator.build.log 2>&1 || { tail -40 $(CDB_SIM)/verilator.build.log; echo "FAIL build $@"; exit 1; }
+
+# One Verilator binary per end build, in a folder named after the build
+$(CDB_END_DIR)/%/Vtb_cdb_top: $(CDB_RTL_F) $(CDB_TB_F) $(CDB_SOURCES)
+	@mkdir -p $(@D); $(CDB_LIST) > $(@D).f
+	@$(VERILATOR_SIM) -f $(@D).f -G$(call untag,$*) --top-module tb_cdb_top --Mdir $(@D) -o $(@F) \
+	    > $(@D).build.log 2>&1 || { tail -40 $(@D).build.log; echo "FAIL build $@"; exit 1; }
+
+cdb-test-builds: $(CDB_VERILATED) $(CDB_END_BINS)
+
+cdb-test: cdb-test-header cdb-test-top cdb-test-random cdb-test-ends
+
+CDB_LOGS        = $(CDB_SIM)/sim/logs
+CDB_TOP_RUNS    = $(foreach test,$(CDB_TESTS),$(CDB_LOGS)/$(test).verilator.log $(CDB_LOGS)/$(test).sim.log)
+CDB_RANDOM_RUNS = $(foreach test,$(CDB_TESTS),$(CDB_LOGS)/$(test).verilator.rand.log) \
+                  $(foreach test,$(CDB_RANDOM_TESTS),$(CDB_LOGS)/$(test).sim.rand.log)
+
+$(eval $(call run_rules,$(CDB_LOGS),$(CDB_VERILATED),$(CDB_SIM)/all.f,tb_cdb_top,$(CDB_TOP),$(CDB_SIM)/coverage,$(CDB_KNOWN_FAIL)))
+
+cdb-test-top: $(CDB_TOP_RUNS)
+	@$(summary) cdb-test-top $(addsuffix .verdict,$^)
+
+cdb-test-random: $(CDB_RANDOM_RUNS)
+	@$(summary) cdb-test-random $(addsuffix .verdict,$^)
+
+# End-build runs in both simulators: $(call cdb_end_rules,BUILD_TAG)
+define cdb_end_rules
+$(CDB_END_DIR)/%.$(1).verilator.log: $(CDB_END_DIR)/$(1)/Vtb_cdb_top FORCE
+	@$$< +TEST=$$* +SEED=$$(SEED) +verilator+coverage+file+$$(basename $$@).dat > $$@ 2>&1; \
+	  $$(verdict) "$$* $(call untag,$(1)) verilator" $$@ $$$$? "$$(CDB_KNOWN_FAIL)"
+
+$(CDB_END_DIR)/%.$(1).sim.log: $(CDB_SIM)/all.f FORCE
+	@mkdir -p $$(@D)
+	@$$(call sim_run,$(CDB_SIM)/all.f,tb_cdb_top,$$(SEED),-G$(call untag,$(1)) +TEST=$$* +SEED=$$(SEED),$$@); \
+	  $$(verdict) "$$* $(call untag,$(1)) sim" $$@ $$$$? "$$(CDB_KNOWN_FAIL)"
+endef
+
+$(foreach build,$(CDB_END_BUILDS),$(eval $(call cdb_end_rules,$(call tag,$(build)))))
+CDB_END_RUNS = $(foreach build,$(CDB_END_BUILDS),$(foreach test,$(CDB_END_TESTS),$(foreach sim,sim verilator,\
+                 $(CDB_END_DIR)/$(test).$(call tag,$(build)).$(sim).log))) \
+               $(foreach entry,$(CDB_END_EXTRA),$(foreach sim,sim verilator,\
+                 $(CDB_END_DIR)/$(word 2,$(subst :, ,$(entry))).$(call tag,$(word 1,$(subst :, ,$(entry)))).$(sim).log))
+
+cdb-test-ends: $(CDB_END_RUNS)
+	@$(summary) cdb-test-ends $(addsuffix .verdict,$^)
+
+# Register header against the offsets and values that the testbench uses
+cdb-test-header:
+	@mkdir -p $(BUILD)/cdb/header
+	gcc -Iinclude dv/cdb/tb/regs_c.c -o $(BUILD)/cdb/header/regs_c
+	$(BUILD)/cdb/header/regs_c > $(BUILD)/cdb/header/c.txt
+	$(call sim_run,dv/cdb/tb/regs.f,regs_sv,$(SEED),,$(BUILD)/cdb/header/sv.log)
+	grep -E '^[A-Z][A-Z0-9_]+ +[0-9]+$$' $(BUILD)/cdb/header/sv.log > $(BUILD)/cdb/header/sv.txt
+	diff $(BUILD)/cdb/header/c.txt $(BUILD)/cdb/header/sv.txt
+	@echo "cdb header: $$(wc -l < $(BUILD)/cdb/header/c.txt) values agree"
+
+# ----------------------------------------------------------------------------
 # Chained test: the sorter's slices into the track finder
 # ----------------------------------------------------------------------------
 CHAIN_F          := dv/chain/chain.f
@@ -512,7 +610,8 @@ chain-test: $(CHAIN_RUNS)
 	@$(summary) chain-test $(addsuffix .verdict,$^)
 
 # Every Verilator model of make test, so that make starts the long builds first
-test-builds: $(BUILD)/sim/verilator/Vtb_top $(TF_VERILATED) $(TF_END_BINS) $(CHAIN_VERILATED) $(TF_UNIT_BIN) $(UNIT_BINS)
+test-builds: $(BUILD)/sim/verilator/Vtb_top $(TF_VERILATED) $(TF_END_BINS) $(CHAIN_VERILATED) $(TF_UNIT_BIN) $(UNIT_BINS) \
+             $(CDB_VERILATED) $(CDB_END_BINS)
 
 # ----------------------------------------------------------------------------
 # Coverage of the RTL from the Verilator runs of make test
