@@ -141,8 +141,20 @@ module ahs_cdb_trigger_chk #(
     assert property (@(posedge clk) disable iff (!checking) clear |=> ring == '0 && history == '0)
     else $error("ring or history not cleared");
 
+    // A reset already low at the start of a run has no falling edge, so its
+    // flops clear at the first clock edge and are checked from the second
+    reg in_reset_q;
+
+    initial begin
+        in_reset_q = 1'b0;
+    end
+
+    always @(posedge clk) begin
+        in_reset_q <= !rst_n;
+    end
+
     a_cleared_at_reset :
-    assert property (@(posedge clk) disable iff (!armed_q) !rst_n |-> ring == '0 && history == '0)
+    assert property (@(posedge clk) disable iff (!armed_q) !rst_n && in_reset_q |-> ring == '0 && history == '0)
     else $error("ring or history not cleared at reset");
 
     // ------------------------------------------------------------------------
