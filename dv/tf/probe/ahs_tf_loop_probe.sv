@@ -1,28 +1,64 @@
 // ============================================================================
 // ahs_tf_loop_probe.sv : clocks per step in the slot loop
 // ============================================================================
-module ahs_tf_loop_probe (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       s_take_trailer,
-    input logic       m_take_trailer,
-    input logic       header_waits,
-    input logic       header_slot_ready,
-    input logic       header_start_open,
-    input logic       rx_do_start,
-    input logic       rx_do_commit,
-    input logic       store_start,
-    input logic [1:0] store_alloc_slot,
-    input logic       store_commit,
-    input logic       store_discard,
-    input logic [1:0] store_load_slot,
-    input logic [3:0] store_release,
-    input logic       scan_take,
-    input logic [1:0] scan_take_slot,
-    input logic       scan_trailer,
-    input logic       enum_header,
-    input logic       enum_trailer,
-    input logic [1:0] enum_trailer_slot
+module ahs_tf_loop_probe #(
+    parameter H = 32
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 s_take_trailer,
+    input logic                 m_take_trailer,
+    input logic                 header_waits,
+    input logic                 header_slot_ready,
+    input logic                 header_start_open,
+    input logic                 rx_do_start,
+    input logic                 rx_do_commit,
+    input logic                 store_start,
+    input logic [          1:0] store_alloc_slot,
+    input logic                 store_commit,
+    input logic                 store_discard,
+    input logic [          1:0] store_load_slot,
+    input logic [          3:0] store_release,
+    input logic                 scan_take,
+    input logic [          1:0] scan_take_slot,
+    input logic                 scan_trailer,
+    input logic                 enum_header,
+    input logic                 enum_trailer,
+    input logic [          1:0] enum_trailer_slot,
+    // step work for the replay dump
+    input logic                 s_offer_header,
+    input logic                 s_take_header,
+    input logic [         15:0] s_header_hits,
+    input logic                 m_stalled,
+    input logic [          1:0] scan_take_prev_slot,
+    input logic                 scan_take_adjacent,
+    input logic [  $clog2(H):0] scan_take_seeds_prev,
+    input logic [  $clog2(H):0] scan_take_seeds_cur,
+    input logic                 scan_room,
+    input logic                 scan_busy,
+    input logic                 record_valid,
+    input logic [          1:0] record_kind,
+    input logic                 record_seed_prev,
+    input logic [$clog2(H)-1:0] record_seed_index,
+    input logic [          3:0] record_count,
+    input logic [      2*H-1:0] record_inner,
+    input logic [      2*H-1:0] record_outer,
+    input logic [      2*H-1:0] record_first_outer,
+    input logic                 enum_waiting,
+    input logic                 enum_no_credit,
+    input logic [          7:0] enum_credit,
+    input logic [   4*H*16-1:0] win_in_phi,
+    input logic [   4*H*16-1:0] win_in_z,
+    input logic [    4*H*2-1:0] win_in_tick,
+    input logic [      4*H-1:0] win_in_valid,
+    input logic [   4*H*16-1:0] win_mid_phi,
+    input logic [   4*H*16-1:0] win_mid_z,
+    input logic [    4*H*2-1:0] win_mid_tick,
+    input logic [      4*H-1:0] win_mid_valid,
+    input logic [   4*H*16-1:0] win_out_phi,
+    input logic [   4*H*16-1:0] win_out_z,
+    input logic [    4*H*2-1:0] win_out_tick,
+    input logic [      4*H-1:0] win_out_valid
 );
 
     // ------------------------------------------------------------------------
@@ -73,17 +109,17 @@ module ahs_tf_loop_probe (
     // Event times
     // ------------------------------------------------------------------------
     longint cycle;
-    longint trailer_in[$];
-    longint rx_commit_time[$];
-    longint rx_start_time[$];
-    longint enum_header_time[$];
-    longint marker_time[$];
+    longint trailer_in       [$];
+    longint rx_commit_time   [$];
+    longint rx_start_time    [$];
+    longint enum_header_time [$];
+    longint marker_time      [$];
     longint enum_trailer_time[$];
-    longint store_start_time[4];
+    longint store_start_time [4];
     longint store_commit_time[4];
-    longint take_time[4];
-    longint trailer_time[4];
-    bit     trailer_seen[4];
+    longint take_time        [4];
+    longint trailer_time     [4];
+    bit     trailer_seen     [4];
     longint accept_pending;
 
     initial begin
@@ -162,7 +198,8 @@ module ahs_tf_loop_probe (
             end
             if (enum_header) enum_header_time.push_back(cycle);
             if (enum_trailer) begin
-                if (enum_header_time.size() > 0) add(ENUMERATION, cycle - enum_header_time.pop_front() + 1);
+                if (enum_header_time.size() > 0)
+                    add(ENUMERATION, cycle - enum_header_time.pop_front() + 1);
                 enum_trailer_time.push_back(cycle);
                 trailer_time[enum_trailer_slot] = cycle;
                 trailer_seen[enum_trailer_slot] = 1;
@@ -190,6 +227,140 @@ module ahs_tf_loop_probe (
     end
 
     // ------------------------------------------------------------------------
+    // Step dump for the slot loop replay
+    // ------------------------------------------------------------------------
+    // +LOOP_DUMP=file writes one line per event, with the clock count first:
+    //   O c              header beat first offered at the input
+    //   S c hits         header beat taken, with the slice's hit count
+    //   T c              trailer beat taken
+    //   C c slot         store commit, followed by the slot's entries as
+    //   E layer index phi z tick   (layer 0 inner, 1 middle, 2 outer)
+    //   K c slot prev adjacent seeds_prev seeds_cur   scan take
+    //   R c kind seed_prev index count inner outer first_outer
+    //                    seed record leaving scan stage 2, vectors in hex
+    //   M c slot         trailer marker issued
+    //   P c              packet trailer beat taken at the output
+    //   X ...            stall counts of the whole run
+    int     dump_fd;
+    longint dump_cycle;
+    bit     offer_open;
+    longint credit_stalls;
+    longint output_stalls;
+    longint room_stalls;
+    int     credit_min;
+
+    initial begin
+        string path;
+        dump_fd       = 0;
+        dump_cycle    = 0;
+        offer_open    = 0;
+        credit_stalls = 0;
+        output_stalls = 0;
+        room_stalls   = 0;
+        credit_min    = 255;
+        if ($value$plusargs("LOOP_DUMP=%s", path)) begin
+            dump_fd = $fopen(path, "w");
+            if (dump_fd == 0) $error("loop probe: cannot open %s", path);
+        end
+    end
+
+    function automatic void dump_entries(input int slot);
+        for (int e = 0; e < H; e++) begin
+            int                 at;
+            logic signed [15:0] z;
+            at = slot * H + e;
+            z  = win_in_z[16*at+:16];
+            if (win_in_valid[at])
+                $fdisplay(
+                    dump_fd,
+                    "E 0 %0d %0d %0d %0d",
+                    e,
+                    win_in_phi[16*at+:16],
+                    z,
+                    win_in_tick[2*at+:2]
+                );
+            z = win_mid_z[16*at+:16];
+            if (win_mid_valid[at])
+                $fdisplay(
+                    dump_fd,
+                    "E 1 %0d %0d %0d %0d",
+                    e,
+                    win_mid_phi[16*at+:16],
+                    z,
+                    win_mid_tick[2*at+:2]
+                );
+            z = win_out_z[16*at+:16];
+            if (win_out_valid[at])
+                $fdisplay(
+                    dump_fd,
+                    "E 2 %0d %0d %0d %0d",
+                    e,
+                    win_out_phi[16*at+:16],
+                    z,
+                    win_out_tick[2*at+:2]
+                );
+        end
+    endfunction
+
+    always @(posedge clk) begin
+        dump_cycle++;
+        if (dump_fd != 0 && rst_n) begin
+            // input
+            if (s_offer_header && !offer_open) $fdisplay(dump_fd, "O %0d", dump_cycle);
+            offer_open = s_offer_header && !s_take_header;
+            if (s_take_header) $fdisplay(dump_fd, "S %0d %0d", dump_cycle, s_header_hits);
+            if (s_take_trailer) $fdisplay(dump_fd, "T %0d", dump_cycle);
+
+            // store and scan
+            if (store_commit) begin
+                $fdisplay(dump_fd, "C %0d %0d", dump_cycle, store_load_slot);
+                dump_entries(store_load_slot);
+            end
+            if (scan_take)
+                $fdisplay(
+                    dump_fd,
+                    "K %0d %0d %0d %0d %0d %0d",
+                    dump_cycle,
+                    scan_take_slot,
+                    scan_take_prev_slot,
+                    scan_take_adjacent,
+                    scan_take_seeds_prev,
+                    scan_take_seeds_cur
+                );
+            if (record_valid)
+                $fdisplay(
+                    dump_fd,
+                    "R %0d %0d %0d %0d %0d %h %h %h",
+                    dump_cycle,
+                    record_kind,
+                    record_seed_prev,
+                    record_seed_index,
+                    record_count,
+                    record_inner,
+                    record_outer,
+                    record_first_outer
+                );
+
+            // enumerator and output
+            if (enum_trailer) $fdisplay(dump_fd, "M %0d %0d", dump_cycle, enum_trailer_slot);
+            if (m_take_trailer) $fdisplay(dump_fd, "P %0d", dump_cycle);
+            if (enum_waiting && enum_no_credit) credit_stalls++;
+            if (enum_credit < credit_min) credit_min = enum_credit;
+            if (m_stalled) output_stalls++;
+            if (scan_busy && !scan_room) room_stalls++;
+        end
+    end
+
+    final begin
+        if (dump_fd != 0) begin
+            $fdisplay(dump_fd,
+                      "X credit_stalls %0d credit_min %0d output_stalls %0d room_stalls %0d",
+                      credit_stalls, credit_min, output_stalls, room_stalls);
+            $fclose(dump_fd);
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Report
     // ------------------------------------------------------------------------
     final begin
@@ -203,7 +374,8 @@ module ahs_tf_loop_probe (
                              (steps > 0) ? real'(sum[p]) / real'(steps) : 0.0, sum[p]);
                 end else begin
                     $display("loop: %-46s mean %7.2f clocks, worst %0d, over %0d", names[p],
-                             (count[p] > 0) ? real'(sum[p]) / real'(count[p]) : 0.0, worst[p], count[p]);
+                             (count[p] > 0) ? real'(sum[p]) / real'(count[p]) : 0.0, worst[p],
+                             count[p]);
                 end
             end
         end
@@ -213,28 +385,63 @@ endmodule
 
 // The probe reads nets inside the units, which a netlist does not keep
 `ifndef AHS_GATES
-bind ahs_tf_top ahs_tf_loop_probe u_loop_probe (
-    .clk              (clk),
-    .rst_n            (rst_sync_n),
-    .s_take_trailer   (s_axis_tvalid && s_axis_tready && s_axis_tuser == 2'd2),
-    .m_take_trailer   (m_axis_tvalid && m_axis_tready && m_axis_tuser == 2'd2),
+bind ahs_tf_top ahs_tf_loop_probe #(
+    .H(H)
+) u_loop_probe (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .s_take_trailer(s_axis_tvalid && s_axis_tready && s_axis_tuser == 2'd2),
+    .m_take_trailer(m_axis_tvalid && m_axis_tready && m_axis_tuser == 2'd2),
     .header_waits     (u_slice_rx.head_valid && u_slice_rx.state_between && u_slice_rx.head_is_header
                        && !u_slice_rx.beat_fails),
     .header_slot_ready(st_slots_free != 3'd0),
     .header_start_open(u_slice_rx.start_open),
-    .rx_do_start      (u_slice_rx.do_start),
-    .rx_do_commit     (u_slice_rx.do_commit),
-    .store_start      (gs_start),
-    .store_alloc_slot (u_hit_store.alloc_slot),
-    .store_commit     (gs_commit && u_hit_store.loading),
-    .store_discard    (gs_discard),
-    .store_load_slot  (u_hit_store.load_slot_q),
-    .store_release    (4'(u_hit_store.slot_release)),
-    .scan_take        (sq_take),
-    .scan_take_slot   (sq_slot),
-    .scan_trailer     (u_seed_scan.room && u_seed_scan.state_q == 2'd3),
-    .enum_header      (u_pair_enum.fire && u_pair_enum.cur_kind_q == 2'd1),
-    .enum_trailer     (sd_valid),
-    .enum_trailer_slot(sd_slot)
+    .rx_do_start(u_slice_rx.do_start),
+    .rx_do_commit(u_slice_rx.do_commit),
+    .store_start(gs_start),
+    .store_alloc_slot(u_hit_store.alloc_slot),
+    .store_commit(gs_commit && u_hit_store.loading),
+    .store_discard(gs_discard),
+    .store_load_slot(u_hit_store.load_slot_q),
+    .store_release(4'(u_hit_store.slot_release)),
+    .scan_take(sq_take),
+    .scan_take_slot(sq_slot),
+    .scan_trailer(u_seed_scan.room && u_seed_scan.state_q == 2'd3),
+    .enum_header(u_pair_enum.fire && u_pair_enum.cur_kind_q == 2'd1),
+    .enum_trailer(sd_valid),
+    .enum_trailer_slot(sd_slot),
+    .s_offer_header(s_axis_tvalid && s_axis_tuser == 2'd1),
+    .s_take_header(s_axis_tvalid && s_axis_tready && s_axis_tuser == 2'd1),
+    .s_header_hits(s_axis_tdata[15:0]),
+    .m_stalled(m_axis_tvalid && !m_axis_tready),
+    .scan_take_prev_slot(sq_prev_slot),
+    .scan_take_adjacent(sq_adjacent),
+    .scan_take_seeds_prev(sq_seeds_prev),
+    .scan_take_seeds_cur(sq_seeds_cur),
+    .scan_room(u_seed_scan.room),
+    .scan_busy(u_seed_scan.state_q != 2'd0 || sq_valid),
+    .record_valid(u_seed_scan.r2_valid_q),
+    .record_kind(u_seed_scan.r2_kind_q),
+    .record_seed_prev(u_seed_scan.r2_seed_prev_q),
+    .record_seed_index(u_seed_scan.r2_seed_index_q),
+    .record_count(u_seed_scan.r2_count_q),
+    .record_inner(u_seed_scan.r2_inner_q),
+    .record_outer(u_seed_scan.r2_outer_q),
+    .record_first_outer(u_seed_scan.r2_first_outer_q),
+    .enum_waiting(u_pair_enum.cur_valid_q),
+    .enum_no_credit(u_pair_enum.credit_q == 0),
+    .enum_credit(8'(u_pair_enum.credit_q)),
+    .win_in_phi(win_in_phi),
+    .win_in_z(win_in_z),
+    .win_in_tick(win_in_tick),
+    .win_in_valid(win_in_valid),
+    .win_mid_phi(win_mid_phi),
+    .win_mid_z(win_mid_z),
+    .win_mid_tick(win_mid_tick),
+    .win_mid_valid(win_mid_valid),
+    .win_out_phi(win_out_phi),
+    .win_out_z(win_out_z),
+    .win_out_tick(win_out_tick),
+    .win_out_valid(win_out_valid)
 );
 `endif
