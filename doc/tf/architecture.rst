@@ -348,64 +348,145 @@ Nets                  From           To          Content
 The latency target of section 13 of the specification runs from slice B's
 trailer entering at the input to the trailer of step B's packet leaving.
 The stages on that path are listed below. The fixed clocks are those of a
-step with no seed in an empty block with ``m_axis_tready`` high, 36 in all.
-The budget column was drawn up before the four-slot RTL, by replaying the
-per-step work of the rate test's stimulus (seed 1, CAND_MAX 8, an input FIFO
-of eight beats) through the timing of the four-slot loop. The last column is
-the worst step of the rate test at the reset register values (CAND_MAX 15, an
-input FIFO of sixteen beats), measured by the loop probe (``make tf-loop``).
+step with no seed in an empty block with ``m_axis_tready`` high, 36 in
+release 1.0 and 44 with the pair cut, whose narrowing pipeline adds eight
+clocks to the enumeration. The worst clocks are those of any step of the
+rate test at seeds 1 to 5, measured for release 1.0 and predicted by the
+replay of section 11.1 for the pair cut. The worst figures of one column do
+not fall on one step, and its total is the worst latency.
 
-================= ====== ======== ======== =====================================
-Stage             Fixed  Budget   Worst    Clocks added
-                         worst    step
-================= ====== ======== ======== =====================================
-Unpack            1      12       52       The slice's own data beats, two hit
-                                           words per clock, and the wait of its
-                                           header for a free slot
-Geometry          3      3        3        Receiver output register and two
-                                           lane stages
-Commit            0      0        0        A slice committing into an empty
-                                           queue is offered to the scan in the
-                                           same clock
-Queue wait        0      10       1        Scan records of earlier steps not
-                                           yet issued
-Scan              2      17       12       One record per seed of B - 1 and B,
-                                           between the header and trailer
-                                           records
-Enumeration       2      70       95       Two scan stages to the enumerator,
-                                           the items of earlier steps still
-                                           ahead of it, and the step's own
-                                           candidates beyond its seeds
-Entry read        2      2        2        Bank read and ``fi_*`` register
-Fit               24     24       24       Fixed pipeline
-Output            2      2        2        Output FIFO write and output register
-Total             36     114      191      Target 128
-================= ====== ======== ======== =====================================
+============ ===== ===== ====== ====== ==========================================
+Stage        Fixed Fixed Worst  Worst  Clocks added
+             1.0   cut   1.0    cut
+============ ===== ===== ====== ====== ==========================================
+Unpack       1     1     143    21     The slice's own data beats, two hit
+                                       words per clock, and the wait of its
+                                       header for a free slot
+Geometry     3     3     3      3      Receiver output register and two lane
+                                       stages
+Queue wait   0     0     23     23     Scan records of earlier steps not yet
+                                       issued
+Scan         1     1     32     20     One record per seed of B - 1 and B, then
+                                       the trailer record
+Enumeration  3     11    116    23     Two scan stages, the narrowing pipeline,
+                                       and the items of earlier steps still
+                                       ahead of the trailer marker
+Entry read   2     2     2      2      Bank read and ``fi_*`` register
+Fit          24    24    24     24     Fixed pipeline
+Output       2     2     2      2      Output FIFO write and output register
+Total        36    44    244    85     Target 128
+============ ===== ===== ====== ====== ==========================================
 
-The worst figures of the budget column do not fall on one step, and its
-total is that of the worst replayed step. The budget met the target at
-CAND_MAX 8, and the four-slot RTL at that setting measured 138 clocks
-(``make tf-test-top`` at commit da69c10), because the replay let each step's
-items follow the previous step's without a gap.
-At the reset CAND_MAX of 15 the target is missed. The worst step (step 287 of
-the run, B 784) is the last of five whose enumerator items were 34, 16, 37,
-62 and 18, 167 items in five bucket periods of 72 clocks. Its slice waited 52
-clocks to commit, because every slot was held by the steps ahead, and its
-trailer marker issued 95 clocks after its trailer record, behind the last 15
-items of step 285 and the 62 of step 286. The mean latency is 63.0 clocks.
-
-The enumerator issues one item per clock, which is the fit rate, so the
-latency of such a run is set by the number of candidates it carries, whatever
-the number of slots. Most of them are pairs of a real inner hit with noise
-hits inside the outer azimuth window, which is wide enough for the lowest
-transverse momentum. A window on the outer hit that depends on the inner hit
-of the pair would remove most of them, but it changes the candidate rule of
-section 6 of the specification and is not built.
+In release 1.0 the enumerator spent one clock on every candidate, and most
+candidates were a real inner hit with a noise outer hit inside the outer
+azimuth window. A run of such steps put it far behind (at seed 4, 284
+clocks of enumerator items in seven bucket periods of 100.8 clocks), the
+slots stayed in use, and the slices behind waited up to 143 clocks to
+commit. With the pair cut a step costs its two markers and one
+narrowing clock per matching inner hit, 4.2 clocks on average against the
+bucket period of 14.4, and the worst step is set by the scan instead.
 
 The credit of an item sent on ``m_axis`` can be used again 30 clocks after
 the item issued, and that of a rejected candidate 27 clocks after, so any
-OUT_DEPTH of 32 or more lets the enumerator issue one item per clock while the
-output is ready.
+OUT_DEPTH of 32 or more lets the enumerator issue one item per clock while
+the output is ready.
+
+11.1 Replay
+-----------
+
+The replay (``dv/tf/probe/replay.py``) takes the rate test's slices and
+per-step work from the loop probe's step dump (plusarg ``+LOOP_DUMP``) and
+runs them clock by clock through the timing of the slot loop: the source's
+schedule of one slice per 14.4 clocks with its beats on consecutive clocks,
+the input FIFO of sixteen beats and its hold-off, the clocks of each beat at
+the receiver head, header starts against the free slots with three starts
+in flight, the three clocks to the store, slot release at the next step's
+trailer marker, the step queue, one scan record per clock with the record
+FIFO's reservation of sixteen entries, the two scan stages and the drop of
+seeds without a pair, and the enumerator. The probe dumps, per step, the
+slice's hit count, its window fields at commit and every seed record as
+stage 2 of the scan leaves it (match vectors after the exactly-once mask
+and candidate count), so the replay counts each seed's matching inner hits
+and pairs, and applies the pair cut of section 6.3 of the specification to
+the window fields bit-exactly.
+
+Output credits are not modelled. In the five runs below no item waited for
+a credit and the credit count never fell below 35 of 64, because the output
+was never held off.
+
+The replay was calibrated on release 1.0 (commit 279c225 with the probe's
+dump added) by the rate test at seeds 1 to 5 in the four-state simulator.
+The measured figures are those that ``rate_target`` reports, and the
+replay's are listed beside them below. The replay reproduced the clock of
+every slice's header offer, trailer beat, scan take and trailer marker in
+all 7,500 steps, so its error is 0 clocks of latency and 0.00 % points of
+hold-off. Verilator runs of seeds 1 and 4 gave the same dumps, apart from
+the unused vectors of header records, and the same replay.
+
+===== ======== ======== ========= =========
+Seed  Worst latency     Held off
+----- ----------------- -------------------
+      Measured Replay   Measured  Replay
+===== ======== ======== ========= =========
+1     191      191      1.91 %    1.91 %
+2     182      182      3.99 %    3.99 %
+3     179      179      1.97 %    1.97 %
+4     244      244      5.78 %    5.78 %
+5     177      177      5.09 %    5.09 %
+===== ======== ======== ========= =========
+
+11.2 Prediction with the pair cut
+---------------------------------
+
+For the pair cut the replay models the enumerator of section 6: the record
+stage picks one matching inner hit or marker per clock into the narrowing
+lane of seven stages, as long as the group FIFO of sixteen entries has one
+unreserved, and takes the next record in the clock of the last pick of the
+one before. An inner hit left without a candidate is dropped at the end of
+the lane, and the others wait in the group FIFO until the issue stage has
+issued their candidates, one per clock. A marker taken in clock t issues in
+clock t + 9 when nothing is ahead of it. The ratios are those of the test
+geometry (section 12 of the specification) and the pair windows are at
+reset. The prediction at seeds 1 to 5 is given below, with the work per
+step, the worst run of steps of each unit and the margin to the target.
+
+===== ======= ====== ====== ===== ====== ====== ====== ====== ====== ======
+Seed  Worst   Held   Margin Scan  Marker Narrow Cands  Queue  Worst  Worst
+      latency off           recs  items  clocks        wait   scan   enum
+                                                              run    run
+===== ======= ====== ====== ===== ====== ====== ====== ====== ====== ======
+1     70      0.00 % 58     8.44  2      2.15   1.58   9      32/2   21/1
+2     72      0.00 % 56     8.50  2      2.26   1.65   9      18/1   20/1
+3     71      0.00 % 57     8.37  2      2.01   1.53   12     34/2   22/1
+4     72      0.00 % 56     8.40  2      2.13   1.63   11     17/1   24/1
+5     85      0.00 % 43     8.46  2      2.12   1.61   23     41/2   27/1
+===== ======= ====== ====== ===== ====== ====== ====== ====== ====== ======
+
+The per-step figures are means, and the queue wait is the worst of any
+step. A run is given as clocks of work over steps, where a step's bucket
+period is 14.4 clocks, and it is the run of consecutive steps whose work
+most exceeds their periods. The worst step of every seed waits behind the
+scan of a step with many seeds (41 scan records in two periods at seed 5),
+not behind the enumerator. The cut removes 5.6 to 6.7 pairs per step and
+the cap removes none.
+
+The prediction depends on the record stage picking in every clock across
+seed and step boundaries. If a record instead waited for every item before
+it to issue, each marker and seed would cost the full depth, and the replay
+gives 402 to 432 clocks and 89 % hold-off. A lane of twelve stages instead
+of seven adds 5 clocks.
+
+11.3 Narrowing lanes
+--------------------
+
+The enumerator has one narrowing lane. The replay predicts a worst latency
+of 85 clocks and no hold-off with it, against the target of 128 clocks less
+the replay's error of 0 clocks and 5 % of clocks, a margin of 43 clocks at
+the worst seed. A second lane (two inner hits per clock) gives 69 to 85
+clocks in the same replay and leaves the worst seed unchanged, because its
+worst step is set by the scan. The fit keeps one lane, since
+after the cut the enumerator's time goes to narrowing clocks and markers,
+not to candidates (1.6 per step).
 
 12 Slot Loop
 ============
