@@ -70,13 +70,11 @@ package ahs_cdb_model_pkg;
   // * The first clock out of reset is two or three clocks after the pin
   //   rises. The model takes it from the timestamp bus when ts_bus is
   //   reported, and otherwise from the synchronizer's two flops.
-  // * A read answers in its second access cycle, and the specification does
-  //   not say from which clock its value is taken; a value of any clock from
-  //   the setup cycle to the second access cycle is accepted.
-  // * PEAK_LEVEL is not an event count and its delay is not given; a value
-  //   that the model's peak held in any of the five clocks up to the access
-  //   is accepted.
-  localparam int        READ_SPAN        = 2;
+  // * PEAK_LEVEL is not an event count and the delay from the buffer level
+  //   to it is not given; a value that the model's peak held in any of the
+  //   clocks from PEAK_SPAN before the access cycle to the first access
+  //   cycle is accepted. Every other read returns the value of its first
+  //   access cycle exactly.
   localparam int        PEAK_SPAN        = 5;
   localparam int        SNAPSHOTS        = 8;
 
@@ -936,10 +934,10 @@ package ahs_cdb_model_pkg;
         return;
       end
       check(!a.slverr, $sformatf("read of 0x%03x answered PSLVERR", a.addr));
-      span = (w == CDB_COUNTER + 4 * C_PEAK_LEVEL) ? PEAK_SPAN : READ_SPAN;
+      span = (w == CDB_COUNTER + 4 * C_PEAK_LEVEL) ? PEAK_SPAN : 1;
       ok   = 1'b0;
       seen = "";
-      for (int d = 0; d <= span; d++) begin
+      for (int d = 1; d <= span; d++) begin
         slot = int'((k - d) % SNAPSHOTS);
         if (k - d < 0 || snap_clock[slot] != k - d) continue;
         if (reg_value(a.addr, slot) == a.data) ok = 1'b1;
