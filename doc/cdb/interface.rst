@@ -87,7 +87,9 @@ first clock out of reset is the first clock in which the block's own reset
 is released. While the block is in reset ``eoc_read`` and ``apb_pready``
 are low, ``link_data`` is 0xBC with ``link_k`` high, ``ts_gray`` is 0, and
 ``trigger``, ``ts_reset`` and every EoC return are ignored. No port
-accepts a transfer while the block is in reset. From the first clock out
+accepts a transfer while the block is in reset. A reset that is low from
+power-up sets these outputs at the first rising edge of ``clk``, because
+there is no falling edge of ``rst_n`` before it. From the first clock out
 of reset every input is taken: an APB setup phase, a trigger, a TS_RESET
 pulse, and the pending flags for the read in the next clock.
 
@@ -301,6 +303,15 @@ clock d. A moved hit counts in the output FIFO level from clock d + 1.
 Because the expiry check comes first, a matched head that waits for room
 can expire while it waits.
 
+In a clock d in which the head leaves, the next hit is also decided in
+clock d when its true age is above AGE_LIMIT and it was written in a clock
+w' with d >= w' + HEAD_DELAY. It then leaves as EXPIRED at the end of
+clock d too. A next hit that is not expired waits for clock d + 1, so at
+most two hits leave per clock and the second only as EXPIRED. Expired hits
+therefore drain at up to two per clock against one read per clock, and an
+overloaded buffer falls back to hits young enough to be sent instead of
+holding a backlog that expires at the read rate.
+
 7.3 Timing fields
 -----------------
 
@@ -468,8 +479,9 @@ The counters are 32 bits and saturate at 0xFFFFFFFF. A write of any value
 clears a counter. The units register their events and the counters
 register them again, so an event in clock k is counted at the end of clock
 k + 2. A clear in access cycle a removes every event counted up to the end
-of clock a. PEAK_LEVEL holds the highest buffer level seen,
-and a write sets it to the present buffer level.
+of clock a. PEAK_LEVEL in clock k is the highest level(j) for j < k since
+the reset or since the last write of PEAK_LEVEL, and a write whose access
+cycle is a sets it to level(a).
 
 ===== ================== =====================================================
 Index Name               Event clock and meaning
@@ -483,7 +495,8 @@ Index Name               Event clock and meaning
 6     OLD_EPOCH          Classification clock, old epoch bit
 7     OVERFLOW           Classification clock, buffer full
 8     FLUSHED            TS_RESET event clock, all hits flushed in it
-9     EXPIRED            Decision clock of a hit older than AGE_LIMIT
+9     EXPIRED            Decision clock of a hit older than AGE_LIMIT, up to
+                         two in one clock
 10    EMPTY_READS        Clock after an empty return
 11    TRIGGERS           Clock of the trigger pulse
 12    TRIGGERS_DISABLED  Clock of a trigger pulse while ENABLE is clear
