@@ -63,14 +63,14 @@ module ahs_cdb_matrix #(
     rng = new(s, 11);
   endfunction
 
-  // Hits and ghosts are lost; reads in flight are not answered
+  // Every hit and ghost is lost, as at a reset of the matrix; a read in
+  // flight is answered empty
   function automatic void clear();
     for (int p = 0; p < PAIRS; p++) begin
       eoc[p].delete();
       ghost[p] = 1'b0;
     end
     for (int i = 0; i < WHEEL; i++) wheel[i].delete();
-    read_valid = 1'b0;
   endfunction
 
   // ==========================================================================
@@ -140,6 +140,7 @@ module ahs_cdb_matrix #(
     int        lo;
     int        hi;
     longint    next;
+    int        slot;
 
     bus_known = !$isunknown(ts_gray) && rst_n === 1'b1;
     ts        = gray_decode(ts_gray[10:0]);
@@ -169,9 +170,10 @@ module ahs_cdb_matrix #(
 
     // the state of the next cycle
     next = cycle + 1;
-    foreach (wheel[int'(next % WHEEL)][i]) begin
+    slot = int'(next % WHEEL);
+    for (int i = 0; i < wheel[slot].size(); i++) begin
       int id;
-      id = wheel[int'(next % WHEEL)][i];
+      id = wheel[slot][i];
       if (eoc[hits[id].pair].size() < eoc_depth) begin
         eoc[hits[id].pair].push_back(id);
       end else begin
@@ -179,7 +181,7 @@ module ahs_cdb_matrix #(
         matrix_lost++;
       end
     end
-    wheel[int'(next % WHEEL)].delete();
+    wheel[slot].delete();
 
     // answer of the read in the last cycle, on the pins in the next
     if (read_valid) begin

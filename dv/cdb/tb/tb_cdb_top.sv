@@ -174,6 +174,8 @@ module tb_cdb_top;
   longint       returns_valid   = 0;
   longint       returns_empty   = 0;
   longint       triggers_seen   = 0;
+  longint       triggers_unsure = 0;   // in the clocks where the block may still be in reset
+  longint       release_cycle   = 0;
   longint       last_sent_return = -1;
   longint       hits_matched    = 0;
   longint       frames_checked  = 0;
@@ -183,6 +185,7 @@ module tb_cdb_top;
   longint       triggers_at_clear = 0;
   longint       sent_at_clear   = 0;
   longint       sent_total      = 0;
+  longint       frames_full     = 0;   // frames of FRAME_MAX hits
 
   // Histories for the window scores: ENABLE and PAIR_ENABLE values with the
   // access cycle of their write, clocks at whose end the ring is cleared, and
@@ -225,6 +228,7 @@ module tb_cdb_top;
   longint       age_max         = 0;
   int           latency_limit   = 160;
   bit           latency_on      = 1'b0;
+  bit           latency_check   = 1'b1;   // the limit is a target of the triggered load only
   bit           age_on          = 1'b0;
 
   function automatic int count_pending();
@@ -245,7 +249,9 @@ module tb_cdb_top;
       model.reset_assert(clock);
     end else if (rst_n === 1'b1 && in_reset) begin
       enable_rec_t e;
-      in_reset = 1'b0;
+      in_reset      = 1'b0;
+      release_cycle = cycle;
+      if (cycle > 10) $display("[%0t] reset pin high in clock %0d", $time, cycle);
       clear_at.push_back(cycle + 4);
       e.access = cycle + 4;
       e.word   = -2;
@@ -254,6 +260,8 @@ module tb_cdb_top;
       rr_known = 1'b0;
       model.reset_release(clock);
     end
+
+    model.ts_bus(clock, ts_gray);
 
     // epoch of the timestamp bus
     if (!$isunknown(ts_gray)) begin
@@ -266,6 +274,7 @@ module tb_cdb_top;
     end
 
     if (ts_reset === 1'b1 && rst_n === 1'b1) begin
+      if (cycle < reset_cycle + 12) $display("[%0t] TS_RESET pulse in clock %0d", $time, cycle);
       model.ts_reset(clock);
       ts_reset_cycles.push_back(cycle);
       clear_at.push_back(cycle + 1);
@@ -280,7 +289,8 @@ module tb_cdb_top;
       t.epoch   = bus_epoch;
       t.enabled = ctrl_enable;
       triggers.push_back(t);
-      triggers_seen++;
+      if (cycle <= release_cycle + 2) triggers_unsure++;
+      else triggers_seen++;
       model.trigger(clock);
     end
 
@@ -382,7 +392,7 @@ module tb_cdb_top;
     if (latency > latency_max) latency_max = latency;
     if (latency > latency_limit) begin
       latency_over++;
-      if (latency_over <= 5)
+      if (latency_check && latency_over <= 5)
         check(1'b0, $sformatf("%s: frame ends %0d clocks after its due or classification clock, above %0d",
                               hit_text(id), latency, latency_limit));
     end
@@ -390,6 +400,7 @@ module tb_cdb_top;
 
   function automatic void take_frame(input tb_frame_t f);
     frames_checked++;
+    if (f.count == set_frame_max) frames_full++;
     model.frame(f.comma_cycle + 1, f.end_cycle + 1, f.counter, f.epoch_bit, f.words);
     foreach (f.words[i]) begin
       bit [32:0] key;

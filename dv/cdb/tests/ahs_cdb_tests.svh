@@ -4,6 +4,7 @@
 /*verilator coverage_off*/
 
 cdb_rng tb_rng;
+longint unsure_at_clear = 0;
 
 // ============================================================================
 // Start, reset and settings
@@ -28,6 +29,7 @@ function automatic void shadows_reset();
   returns_at_clear  = returns_valid;
   empty_at_clear    = returns_empty;
   triggers_at_clear = triggers_seen;
+  unsure_at_clear   = triggers_unsure;
   frames_seen_at_clear = frames_checked;
   sent_at_clear     = sent_total;
 endfunction
@@ -149,8 +151,10 @@ task automatic check_counters(input string what, output longint value[CNT_N]);
   check(value[CNT_EMPTY_READS] == returns_empty - empty_at_clear,
         $sformatf("%s: EMPTY_READS %0d, empty returns %0d", what, value[CNT_EMPTY_READS],
                   returns_empty - empty_at_clear));
-  check(value[CNT_TRIGGERS] == triggers_seen - triggers_at_clear,
-        $sformatf("%s: TRIGGERS %0d, pulses %0d", what, value[CNT_TRIGGERS], triggers_seen - triggers_at_clear));
+  check(value[CNT_TRIGGERS] >= triggers_seen - triggers_at_clear &&
+        value[CNT_TRIGGERS] <= triggers_seen + triggers_unsure - triggers_at_clear - unsure_at_clear,
+        $sformatf("%s: TRIGGERS %0d, pulses %0d and %0d in the first clocks after a reset", what,
+                  value[CNT_TRIGGERS], triggers_seen - triggers_at_clear, triggers_unsure - unsure_at_clear));
   check(value[CNT_FRAMES] == frames_checked - frames_seen_at_clear,
         $sformatf("%s: FRAMES %0d, frames parsed %0d", what, value[CNT_FRAMES],
                   frames_checked - frames_seen_at_clear));
@@ -159,14 +163,22 @@ task automatic check_counters(input string what, output longint value[CNT_N]);
   check(outcomes == value[CNT_HITS_READ],
         $sformatf("%s: hits read %0d = sent + counted drops %0d", what, value[CNT_HITS_READ], outcomes));
   $display("%s: counters", what);
-  for (int k = 0; k < CNT_N; k++) $display("  %-18s %0d", COUNTER_NAME[k], value[k]);
+  for (int k = 0; k < CNT_N; k++) $display("  %s %0d", padded(COUNTER_NAME[k], 18), value[k]);
 endtask
+
+function automatic string padded(input string text, input int width);
+  string result;
+  result = text;
+  while (result.len() < width) result = {result, " "};
+  return result;
+endfunction
 
 task automatic clear_counters();
   for (int k = 0; k < CNT_N; k++) reg_write(R_COUNT + 12'(4 * k), 32'd0);
   returns_at_clear  = returns_valid;
   empty_at_clear    = returns_empty;
   triggers_at_clear = triggers_seen;
+  unsure_at_clear   = triggers_unsure;
   frames_seen_at_clear = frames_checked;
   sent_at_clear     = sent_total;
 endtask
@@ -341,7 +353,7 @@ endfunction
 
 // Framer bound of the specification for FRAME_MAX f
 function automatic int framer_bound_of(input int f);
-  return (5 + 4 * f) * (1 + (32 + f - 1) / f) - 4;
+  return (5 + 4 * f) * (1 + (32 + f - 1) / f) - 7;
 endfunction
 
 // Stops stimulus, waits for the block to go idle, and hands the rest to the model

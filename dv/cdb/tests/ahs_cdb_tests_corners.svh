@@ -88,13 +88,15 @@ endtask
 // Output FIFO and buffer full together
 task automatic corner_both_full();
   longint value[CNT_N];
-  configure(1'b1);
+  configure(1'b1, LATENCY_RESET, WINDOW_RESET, AGE_LIMIT_MAX);
   reg_write(R_FRAME_MAX, 1);
   set_ctrl(1'b1, 1'b1);
   clear_counters();
-  hit_rate = 1.5;
-  repeat (DEPTH + 3000) @(negedge clk);
-  hit_rate = 0.0;
+  eoc_depth = 2;
+  hit_rate  = 1.5;
+  repeat (2 * DEPTH + 1000) @(negedge clk);
+  hit_rate  = 0.0;
+  eoc_depth = E_DEPTH;
   drain(400000);
   reg_write(R_FRAME_MAX, FRAME_MAX_RESET);
   check_counters("corner both full", value);
@@ -171,6 +173,7 @@ task automatic run_test(input string name);
     "ts_reset":             test_ts_reset();
     "keepalive":            test_keepalive();
     "reset":                test_reset();
+    "reset_eoc_kept":       test_reset(1'b1);
     "corners":              test_corners();
     default: check(1'b0, $sformatf("no test named %s", name));
   endcase

@@ -62,14 +62,27 @@ task automatic test_settings();
   reg_write(R_AGE_LIMIT, AGE_LIMIT_MAX, 1);
   set_ctrl(1'b0, 1'b1, 1);
   drain();
-  score_windows(from, cycle, "settings at LATENCY 511, WINDOW 32, AGE_LIMIT 543");
+
+  // A hit is due at an age of LATENCY + WINDOW and expires above AGE_LIMIT,
+  // so with the two equal only a hit at the head in its due clock is sent.
+  score_windows(from, cycle, "settings at LATENCY 511, WINDOW 32, AGE_LIMIT 543", 1'b0);
   check_read_ages(set_age_limit, "settings");
 
-  // the smallest window
+  // the largest decision age with room to wait
+  reg_write(R_AGE_LIMIT, AGE_LIMIT_MAX);
+  set_ctrl(1'b1, 1'b0);
+  hit_rate     = RATE_TRIGGERED;
+  trigger_rate = RATE_TRIGGER;
+  from         = cycle;
+  repeat (3000) @(negedge clk);
+  hit_rate = 0.0;
+  drain();
+  score_windows(from, cycle, "settings at LATENCY 511, WINDOW 32, AGE_LIMIT 2047");
+
+  // the smallest window, first with room to wait, then at the smallest limit
+  set_ctrl(1'b0, 1'b0);
   reg_write(R_LATENCY, 1);
   reg_write(R_WINDOW, 1);
-  reg_write(R_AGE_LIMIT, 2);
-  reg_write(R_AGE_LIMIT, 1, 1);
   set_ctrl(1'b1, 1'b0);
   hit_rate     = 0.3;
   trigger_rate = 0.05;
@@ -77,7 +90,18 @@ task automatic test_settings();
   repeat (3000) @(negedge clk);
   hit_rate = 0.0;
   drain();
-  score_windows(from, cycle, "settings at LATENCY 1, WINDOW 1, AGE_LIMIT 1");
+  score_windows(from, cycle, "settings at LATENCY 1, WINDOW 1, AGE_LIMIT 2047");
+  set_ctrl(1'b0, 1'b0);
+  reg_write(R_AGE_LIMIT, 2);
+  reg_write(R_AGE_LIMIT, 1, 1);
+  set_ctrl(1'b1, 1'b0);
+  hit_rate     = 0.3;
+  trigger_rate = 0.05;
+  from         = cycle;
+  repeat (2000) @(negedge clk);
+  hit_rate = 0.0;
+  drain();
+  score_windows(from, cycle, "settings at LATENCY 1, WINDOW 1, AGE_LIMIT 2", 1'b0);
 
   // the reset values again, accepted while disabled and idle
   set_ctrl(1'b0, 1'b0);
@@ -112,15 +136,16 @@ task automatic test_enable_wait();
     head_ids.delete();
     t0 = cycle;
 
-    // long drain: latched now, read late; short drain: latched later, read first
-    for (int i = 0; i < 8; i++) late_ids.push_back(u_matrix.inject(tb_rng.range(0, PAIRS - 1), 300));
-    repeat (100) @(negedge clk);
-    for (int i = 0; i < 4; i++) head_ids.push_back(u_matrix.inject(tb_rng.range(0, PAIRS - 1), 2));
+    // longest drain: latched first, read last; shortest drain: latched 40
+    // clocks later, read first, so it heads the buffer
+    for (int i = 0; i < 8; i++) late_ids.push_back(u_matrix.inject(tb_rng.range(0, PAIRS - 1), T_COL));
+    repeat (40) @(negedge clk);
+    for (int i = 0; i < 4; i++) head_ids.push_back(u_matrix.inject(tb_rng.range(0, PAIRS - 1), 1));
 
-    // triggers select the early hits, and in odd rounds the late ones too
+    // triggers select the early hits, and in odd rounds the head too
     u_trigger.at(t0 + set_latency + 1);
-    if (round % 2 == 1) u_trigger.at(t0 + 100 + set_latency + 1);
-    while (cycle < t0 + set_latency + set_window + 20 + 5 * round) @(negedge clk);
+    if (round % 2 == 1) u_trigger.at(t0 + 40 + set_latency + 1);
+    while (cycle < t0 + set_latency + set_window + 8 + 5 * round) @(negedge clk);
 
     // the early hits are decidable and matched, the head is not
     gap = (round < 3) ? 10 : tb_rng.range(1, 60);
@@ -228,6 +253,9 @@ task automatic test_buffer_full();
   configure(1'b0, LATENCY_MAX, WINDOW_MAX, AGE_LIMIT_MAX);
   reg_write(R_FRAME_MAX, 1);
   set_ctrl(1'b1, 1'b0);
+
+  // short EoCs, so that hits are read young and stay in the buffer long
+  eoc_depth    = 2;
   hit_rate     = 1.2;
   trigger_rate = 0.1;
   age_on       = 1'b1;
@@ -245,7 +273,8 @@ task automatic test_buffer_full();
   repeat (500) @(negedge clk);
   set_ctrl(1'b1, 1'b0);
   repeat (3000) @(negedge clk);
-  hit_rate = 0.0;
+  hit_rate  = 0.0;
+  eoc_depth = E_DEPTH;
   drain(400000);
   check_counters("buffer_full", value);
   check(full_longest > 2048, $sformatf("buffer_full: buffer full for %0d clocks", full_longest));
@@ -351,6 +380,7 @@ endtask
 task automatic first_cycle_access(input int offset);
   bit [31:0] data;
   repeat (offset) @(negedge clk);
+  for (int i = 0; i < 4; i++) void'(u_matrix.inject(tb_rng.range(0, PAIRS - 1), 1));
   u_trigger.at(cycle + 1);
   fork
     pulse_ts_reset();
@@ -361,7 +391,9 @@ task automatic first_cycle_access(input int offset);
   reg_read(R_STATUS, data);
 endtask
 
-task automatic test_reset();
+// The pixel matrix shares the chip's reset in the reset test, so its EoCs are
+// empty when the block leaves reset; reset_eoc_kept keeps them.
+task automatic test_reset(input bit keep_eoc = 1'b0);
   longint value[CNT_N];
   start();
   set_ctrl(1'b1, 1'b0);
@@ -375,6 +407,7 @@ task automatic test_reset();
       @(negedge clk);
       waited++;
     end
+    if (!keep_eoc) u_matrix.clear();
     pin_reset(2 + round);
     first_cycle_access(round % 4);
   end

@@ -14,7 +14,12 @@ function automatic int run_clocks(input int clocks);
   return clocks;
 endfunction
 
-// Buffer level from STATUS, polled while traffic runs
+// Buffer level from STATUS, polled while traffic runs. The buffer counts as
+// full while every poll finds it within FULL_SLACK of DEPTH, because a head
+// that leaves and a hit that overflows in the same clock keep the level
+// moving by one.
+localparam int FULL_SLACK = 4;
+
 longint full_since   = -1;
 longint full_longest = 0;
 bit     full_watch   = 1'b0;
@@ -23,7 +28,7 @@ task automatic watch_full();
   bit [31:0] status;
   while (full_watch) begin
     reg_read(R_STATUS, status);
-    if (int'(status[28:16]) >= DEPTH) begin
+    if (int'(status[28:16]) >= DEPTH - FULL_SLACK) begin
       if (full_since < 0) full_since = cycle;
       if (cycle - full_since > full_longest) full_longest = cycle - full_since;
     end else begin
@@ -99,7 +104,8 @@ task automatic test_triggerless();
   hit_rate = RATE_TRIGGERLESS;
   repeat (500) @(negedge clk);
   figures_start();
-  latency_on = 1'b1;
+  latency_on    = 1'b1;
+  latency_check = 1'b0;
   link_busy  = 0;
   link_clocks = 0;
   link_hits  = 0;
@@ -121,35 +127,70 @@ endtask
 // ============================================================================
 // Overload: every EoC pending at once until hits expire
 // ============================================================================
+// Frames of a saturated link since the last call: busy clocks per clock and
+// the share of frames that carry FRAME_MAX hits
+longint sat_busy   = 0;
+longint sat_clocks = 0;
+longint sat_frames = 0;
+longint sat_full   = 0;
+
+function automatic void saturation_start();
+  sat_busy   = link_busy;
+  sat_clocks = link_clocks;
+  sat_frames = frames_checked;
+  sat_full   = frames_full;
+endfunction
+
+// Two phases with the EoCs kept short, so that hits are read young and the
+// link saturates: at the reset AGE_LIMIT the buffer level cannot pass about
+// AGE_LIMIT hits and only expiry is reached; at the largest AGE_LIMIT the
+// buffer overflows as well.
 task automatic overload_run(input bit mode, input string what);
   longint value[CNT_N];
   int     clocks;
-  clocks = run_clocks(30000);
+  clocks = run_clocks(15000);
   start();
-  if (mode) configure(1'b1);
-  else configure(1'b0, LATENCY_RESET, WINDOW_MAX);
-  set_ctrl(1'b1, mode);
-  age_on       = 1'b1;
-  hit_rate     = 1.5;
-  trigger_rate = mode ? 0.0 : 10.0e6 / 125.0e6;
-  figures_start();
-  full_watch = 1'b1;
-  fork
-    watch_full();
-  join_none
-  repeat (clocks) @(negedge clk);
-  full_watch = 1'b0;
-  figures_on = 1'b0;
-  print_link(what);
-  hit_rate   = 0.0;
-  drain(400000);
-  check_counters(what, value);
-  check(value[CNT_OVERFLOW] > 0, $sformatf("%s: buffer overflow reached (%0d)", what, value[CNT_OVERFLOW]));
-  check(value[CNT_EXPIRED] > 0, $sformatf("%s: hits expired (%0d)", what, value[CNT_EXPIRED]));
-  check_sent_ages(set_age_limit + framer_bound_of(set_frame_max), what);
-  print_rate(what);
-  $display("%s: buffer peak %0d of DEPTH %0d, full for up to %0d clocks", what, value[CNT_PEAK_LEVEL], DEPTH,
-           full_longest);
+  for (int phase = 0; phase < 2; phase++) begin
+    string name;
+    real   busy;
+    name = $sformatf("%s AGE_LIMIT %0d", what, (phase == 0) ? AGE_LIMIT_RESET : AGE_LIMIT_MAX);
+    if (mode) configure(1'b1, LATENCY_RESET, WINDOW_RESET, (phase == 0) ? AGE_LIMIT_RESET : AGE_LIMIT_MAX);
+    else configure(1'b0, LATENCY_RESET, WINDOW_MAX, (phase == 0) ? AGE_LIMIT_RESET : AGE_LIMIT_MAX);
+    clear_counters();
+    set_ctrl(1'b1, mode);
+    age_on       = 1'b1;
+    eoc_depth    = 2;
+    hit_rate     = 1.5;
+    trigger_rate = mode ? 0.0 : 10.0e6 / 125.0e6;
+    figures_start();
+    full_longest = 0;
+    full_watch   = 1'b1;
+    fork
+      watch_full();
+    join_none
+    repeat (2000) @(negedge clk);
+    saturation_start();
+    repeat (clocks) @(negedge clk);
+    busy = real'(link_busy - sat_busy) / real'(link_clocks - sat_clocks);
+    full_watch = 1'b0;
+    figures_on = 1'b0;
+    $display("%s: link busy %0.4f of %0d clocks, %0d frames, %0d of them with FRAME_MAX hits", name, busy,
+             link_clocks - sat_clocks, frames_checked - sat_frames, frames_full - sat_full);
+    check(busy > 0.999, $sformatf("%s: frames back to back on the saturated link (%0.4f)", name, busy));
+    hit_rate     = 0.0;
+    trigger_rate = 0.0;
+    eoc_depth    = E_DEPTH;
+    drain(400000);
+    set_ctrl(1'b0, mode);
+    check_counters(name, value);
+    if (phase == 1)
+      check(value[CNT_OVERFLOW] > 0, $sformatf("%s: buffer overflow reached (%0d)", name, value[CNT_OVERFLOW]));
+    check(value[CNT_EXPIRED] > 0, $sformatf("%s: hits expired (%0d)", name, value[CNT_EXPIRED]));
+    check_sent_ages(set_age_limit + framer_bound_of(set_frame_max), name);
+    print_rate(name);
+    $display("%s: buffer peak %0d of DEPTH %0d, full for up to %0d clocks", name, value[CNT_PEAK_LEVEL], DEPTH,
+             full_longest);
+  end
 endtask
 
 task automatic test_overload_triggerless();
