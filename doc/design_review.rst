@@ -375,3 +375,80 @@ those of ``make tf-test``.
        values.
      - efficiency and efficiency_noise (3,100 buckets each, at least 3,000
        tracks), rate_target at the reset CAND_MAX
+
+4 Hit Buffer Findings
+=====================
+
+The plan of the column-drain hit buffer was reviewed in the same way, by
+reviewers who were given the requirements, the sorter's link byte stream
+and that plan. Test names are those of ``make cdb-test``, and each test
+is checked by the hit buffer's reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HB-01
+     - In triggerless overload at DEPTH 1,024 a hit read at age 5 with 480
+       hits ahead waits about 2,070 clocks behind the saturated link and is
+       sent at age about 2,100. The sorter unwraps it 2,048 ticks late into
+       a wrong bucket, and hits aged 720 to 2,031 are counted as sent here
+       but dropped as late there.
+     - high
+     - AGE_LIMIT bounds the age of every hit that leaves. A hit older at
+       its read is late, and one older at its decision is expired. The
+       specification relates AGE_LIMIT, the framer bound and the sorter's
+       LATENESS.
+     - overload_triggerless, overload_triggered (every EoC pending, no sent
+       hit older than AGE_LIMIT plus the framer bound, at AGE_LIMIT 496 and
+       2047), expiry, buffer_full
+   * - HB-02
+     - LATENCY 1,023 and WINDOW 32 give a decision age of 1,054, so every
+       matched hit reaches the sorter after its LATENESS of 750 and is
+       lost there while counted as sent here.
+     - high
+     - LATENCY is limited to 511, and a settings write after which
+       LATENCY + WINDOW exceeds AGE_LIMIT is refused. The reset values feed
+       the sorter at its own reset values.
+     - settings (refused and accepted writes at the limits of LATENCY,
+       WINDOW and AGE_LIMIT, loads at LATENCY 511 with WINDOW 32 and at
+       LATENCY 1 with WINDOW 1), regs
+   * - HB-03
+     - ENABLE is cleared at clock 10,000 and set at 30,000. A hit that waited
+       in its EoC since 11,469 is read with an apparent age of 103 (true
+       age 18,535) and matched to a present trigger. The same happens after
+       a pair is enabled again or under a long stall.
+     - high
+     - The reader never stops. Hits of a disabled pair, hits read while
+       disabled and hits that find the buffer full are read and dropped
+       with a count, so no hit waits in the matrix past the bound that the
+       specification derives.
+     - enable_traffic, pair_enable, buffer_full (full for more than 2,048
+       clocks), corners (pair enabled after hits waited in it); every test
+       checks the round robin and that no hit is sent that was read older
+       than AGE_LIMIT
+   * - HB-04
+     - A 32-bit hit with the bits that keep its true age exact over the
+       longest buffer wait (about 37,000 clocks at DEPTH 4,096 and
+       FRAME_MAX 1) does not fit twice in a 64-bit row.
+     - medium
+     - One hit with its timing fields per 64-bit row, eight register-file
+       macros at the default DEPTH.
+     - expiry at DEPTH 4,096 (FRAME_MAX 1, saturated link, expiry checked
+       at the exact age by the model)
+   * - HB-05
+     - ENABLE is cleared at 50,000 and set again at 50,010. The decision
+       ring was cleared, so a matched hit waiting behind the head read a
+       zero bit and was discarded.
+     - medium
+     - The ring records triggers in every clock and is cleared only at
+       reset, at TS_RESET and by a settings write while idle, never when
+       ENABLE changes.
+     - enable_wait (ENABLE cleared and set again while matched hits wait
+       behind an undecided head, then under load with triggers while
+       disabled)
