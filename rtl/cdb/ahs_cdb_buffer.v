@@ -33,7 +33,7 @@ module ahs_cdb_buffer #(
     output wire [12:0] level,
     output wire        empty,
     output wire        ev_discard,
-    output wire        ev_expired,
+    output wire [ 1:0] ev_expired,
     output wire        ev_flush,
     output wire [12:0] flush_count
 );
@@ -54,6 +54,10 @@ module ahs_cdb_buffer #(
     localparam LIMIT_W   = AHS_CDB_AGE_W;
     localparam BIRTH_LSB = AHS_CDB_ROW_BIRTH_LSB;
     localparam ROW_W     = BIRTH_LSB + TIME_W;
+    localparam SLOTS     = 4;
+    localparam HELD_W    = 3;
+
+    localparam [HELD_W-1:0] SLOTS_FULL = 3'd4;
 
     localparam integer LAST_I  = DEPTH - 1;
     localparam integer DEPTH_I = DEPTH;
@@ -65,10 +69,13 @@ module ahs_cdb_buffer #(
     // ------------------------------------------------------------------------
     // Head decision
     // ------------------------------------------------------------------------
-    reg               head_valid_q;
-    reg  [ HIT_W-1:0] head_hit_q;
-    reg  [TIME_W-1:0] head_birth_q;
+    // Slot 0 of the row queue is the head and slot 1 the next hit.
+    reg  [ ROW_W-1:0] slot_row_q   [0:SLOTS-1];
+    reg  [HELD_W-1:0] held_q;
 
+    wire              head_valid;
+    wire [ HIT_W-1:0] head_hit;
+    wire [TIME_W-1:0] head_birth;
     wire [TIME_W-1:0] head_age;
     wire              head_expired;
     wire              head_due;
@@ -79,22 +86,37 @@ module ahs_cdb_buffer #(
     wire              expire;
     wire              head_leaves;
 
-    assign head_age     = now - head_birth_q;
+    assign head_valid   = (held_q != {HELD_W{1'b0}});
+    assign head_hit     = slot_row_q[0][HIT_W-1:0];
+    assign head_birth   = slot_row_q[0][BIRTH_LSB+:TIME_W];
+    assign head_age     = now - head_birth;
     assign head_expired = head_age > {{(TIME_W - LIMIT_W) {1'b0}}, cfg_age_limit};
     assign head_due     = cfg_mode || (head_age > {{(TIME_W - DECIDE_W) {1'b0}}, cfg_decide_age});
     assign head_match   = cfg_mode || look_bit;
 
     // No decision in the flush clock, so no hit of the old epoch reaches
     // the output FIFO while it is flushed.
-    assign decide       = head_valid_q && !ts_reset_event && (head_expired || head_due);
+    assign decide       = head_valid && !ts_reset_event && (head_expired || head_due);
     assign expire       = decide && head_expired;
     assign send         = decide && !head_expired && head_match;
     assign discard      = decide && !head_expired && !head_match;
     assign head_leaves  = expire || discard || (send && of_room);
 
-    assign look_ts      = head_hit_q[TS_LSB+:TICK_W];
+    assign look_ts      = head_hit[TS_LSB+:TICK_W];
     assign of_valid     = send;
-    assign of_hit       = head_hit_q;
+    assign of_hit       = head_hit;
+
+    // The next hit leaves with the head only when it has expired, so that
+    // expired hits drain faster than the reader writes
+    wire              next_valid;
+    wire [TIME_W-1:0] next_age;
+    wire              next_leaves;
+    wire [       1:0] leaving;
+
+    assign next_valid = (held_q > {{(HELD_W - 1) {1'b0}}, 1'b1});
+    assign next_age = now - slot_row_q[1][BIRTH_LSB+:TIME_W];
+    assign next_leaves = head_leaves && next_valid && (next_age > {{(TIME_W - LIMIT_W) {1'b0}}, cfg_age_limit});
+    assign leaving = {1'b0, head_leaves} + {1'b0, next_leaves};
 
     // ------------------------------------------------------------------------
     // Level and full flag
@@ -102,7 +124,7 @@ module ahs_cdb_buffer #(
     reg  [LEVEL_W-1:0] level_q;
     wire [LEVEL_W-1:0] level_after;
 
-    assign level_after = level_q + {{(LEVEL_W - 1) {1'b0}}, wr_valid} - {{(LEVEL_W - 1) {1'b0}}, head_leaves};
+    assign level_after = level_q + {{(LEVEL_W - 1) {1'b0}}, wr_valid} - {{(LEVEL_W - 2) {1'b0}}, leaving};
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -114,7 +136,7 @@ module ahs_cdb_buffer #(
         end
     end
 
-    // The head leaving in this clock does not make room for the next write
+    // The hits leaving in this clock do not make room for the next write
     assign buf_full = (level_q + {{(LEVEL_W - 1) {1'b0}}, wr_valid} == FULL_LEVEL);
     assign level    = level_q;
     assign empty    = (level_q == {LEVEL_W{1'b0}});
@@ -129,9 +151,13 @@ module ahs_cdb_buffer #(
     reg  [ ADDR_W-1:0] fetch_ptr_q;
     reg  [LEVEL_W-1:0] stored_q;
     wire               ram_write;
-    wire               fetch;
+    wire [        1:0] fetching;
+    wire [ ADDR_W-1:0] fetch_next;
+    wire [ ADDR_W-1:0] fetch_after;
 
-    assign ram_write = wr_valid && !ts_reset_event;
+    assign ram_write   = wr_valid && !ts_reset_event;
+    assign fetch_next  = (fetch_ptr_q == LAST_ROW) ? {ADDR_W{1'b0}} : fetch_ptr_q + 1'b1;
+    assign fetch_after = (fetch_next == LAST_ROW) ? {ADDR_W{1'b0}} : fetch_next + 1'b1;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -145,10 +171,12 @@ module ahs_cdb_buffer #(
             if (ram_write) begin
                 wr_ptr_q <= (wr_ptr_q == LAST_ROW) ? {ADDR_W{1'b0}} : wr_ptr_q + 1'b1;
             end
-            if (fetch) begin
-                fetch_ptr_q <= (fetch_ptr_q == LAST_ROW) ? {ADDR_W{1'b0}} : fetch_ptr_q + 1'b1;
-            end
-            stored_q <= stored_q + {{(LEVEL_W - 1) {1'b0}}, ram_write} - {{(LEVEL_W - 1) {1'b0}}, fetch};
+            case (fetching)
+                2'd1:    fetch_ptr_q <= fetch_next;
+                2'd2:    fetch_ptr_q <= fetch_after;
+                default: fetch_ptr_q <= fetch_ptr_q;
+            endcase
+            stored_q <= stored_q + {{(LEVEL_W - 1) {1'b0}}, ram_write} - {{(LEVEL_W - 2) {1'b0}}, fetching};
         end
     end
 
@@ -156,7 +184,8 @@ module ahs_cdb_buffer #(
     // Hit RAM
     // ------------------------------------------------------------------------
     wire [ROW_W-1:0] row_in;
-    wire [ROW_W-1:0] row_out;
+    wire [ROW_W-1:0] row_first;
+    wire [ROW_W-1:0] row_second;
 
     // The spare bits of the macro row above the birth time are not kept
     assign row_in = {wr_birth, wr_hit};
@@ -165,62 +194,69 @@ module ahs_cdb_buffer #(
         .DEPTH(DEPTH),
         .WIDTH(ROW_W)
     ) u_ram (
-        .clk    (clk),
-        .wr_en  (ram_write),
-        .wr_addr(wr_ptr_q),
-        .wr_data(row_in),
-        .rd_en  (fetch),
-        .rd_addr(fetch_ptr_q),
-        .rd_data(row_out)
+        .clk      (clk),
+        .wr_en    (ram_write),
+        .wr_addr  (wr_ptr_q),
+        .wr_data  (row_in),
+        .rd_en_a  (fetching != 2'd0),
+        .rd_addr_a(fetch_ptr_q),
+        .rd_data_a(row_first),
+        .rd_en_b  (fetching == 2'd2),
+        .rd_addr_b(fetch_next),
+        .rd_data_b(row_second)
     );
 
     // ------------------------------------------------------------------------
     // Read ahead
     // ------------------------------------------------------------------------
-    // The head register and one stage register take the rows in flight. A
-    // row leaves the RAM for one cycle only, so a fetch is issued only when
-    // a register is sure to be free for it.
-    reg              fetch_q;
-    reg              stage_valid_q;
-    reg  [ROW_W-1:0] stage_row_q;
-    wire [      1:0] held_after;
-    wire             head_free;
+    // Up to two rows are fetched per clock into a queue of four slots. A row
+    // leaves the RAM for one cycle only, so rows are fetched only while a
+    // slot is sure to be free for them.
+    reg     [       1:0] arriving_q;
+    wire    [HELD_W-1:0] kept;
+    wire    [HELD_W-1:0] room;
+    reg     [ ROW_W-1:0] slot_next  [0:SLOTS-1];
+    reg     [HELD_W-1:0] source;
+    integer              slot;
 
-    assign held_after = {1'b0, head_valid_q} + {1'b0, stage_valid_q} + {1'b0, fetch_q} - {1'b0, head_leaves};
-    assign fetch = !ts_reset_event && (stored_q != {LEVEL_W{1'b0}}) && (held_after < 2'd2);
-    assign head_free = !head_valid_q || head_leaves;
+    assign kept = held_q - {1'b0, leaving};
+    assign room = SLOTS_FULL - kept - {1'b0, arriving_q};
+    assign fetching = ts_reset_event ? 2'd0
+        : (room >= 3'd2 && stored_q > {{(LEVEL_W - 1) {1'b0}}, 1'b1}) ? 2'd2
+        : (room != 3'd0 && stored_q != {LEVEL_W{1'b0}}) ? 2'd1 : 2'd0;
+
+    // Rows that stay move up past the leaving ones, and arriving rows fill
+    // in behind them in fetch order
+    always @(*) begin
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+            source = slot[HELD_W-1:0] + {1'b0, leaving};
+            if (source < held_q) begin
+                slot_next[slot] = slot_row_q[source[1:0]];
+            end else if (source == held_q && arriving_q != 2'd0) begin
+                slot_next[slot] = row_first;
+            end else if (source == held_q + 3'd1 && arriving_q == 2'd2) begin
+                slot_next[slot] = row_second;
+            end else begin
+                slot_next[slot] = slot_row_q[slot];
+            end
+        end
+    end
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            fetch_q       <= 1'b0;
-            head_valid_q  <= 1'b0;
-            head_hit_q    <= {HIT_W{1'b0}};
-            head_birth_q  <= {TIME_W{1'b0}};
-            stage_valid_q <= 1'b0;
-            stage_row_q   <= {ROW_W{1'b0}};
+            arriving_q <= 2'd0;
+            held_q     <= {HELD_W{1'b0}};
+            for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+                slot_row_q[slot] <= {ROW_W{1'b0}};
+            end
         end else if (ts_reset_event) begin
-            fetch_q       <= 1'b0;
-            head_valid_q  <= 1'b0;
-            stage_valid_q <= 1'b0;
+            arriving_q <= 2'd0;
+            held_q     <= {HELD_W{1'b0}};
         end else begin
-            fetch_q <= fetch;
-            if (head_free) begin
-                if (stage_valid_q) begin
-                    head_valid_q <= 1'b1;
-                    {head_birth_q, head_hit_q} <= stage_row_q;
-                    stage_valid_q <= fetch_q;
-                    if (fetch_q) begin
-                        stage_row_q <= row_out;
-                    end
-                end else begin
-                    head_valid_q <= fetch_q;
-                    if (fetch_q) begin
-                        {head_birth_q, head_hit_q} <= row_out;
-                    end
-                end
-            end else if (fetch_q) begin
-                stage_valid_q <= 1'b1;
-                stage_row_q   <= row_out;
+            arriving_q <= fetching;
+            held_q     <= kept + {1'b0, arriving_q};
+            for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+                slot_row_q[slot] <= slot_next[slot];
             end
         end
     end
@@ -229,19 +265,19 @@ module ahs_cdb_buffer #(
     // Events
     // ------------------------------------------------------------------------
     reg               ev_discard_q;
-    reg               ev_expired_q;
+    reg [        1:0] ev_expired_q;
     reg               ev_flush_q;
     reg [LEVEL_W-1:0] flush_count_q;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             ev_discard_q  <= 1'b0;
-            ev_expired_q  <= 1'b0;
+            ev_expired_q  <= 2'd0;
             ev_flush_q    <= 1'b0;
             flush_count_q <= {LEVEL_W{1'b0}};
         end else begin
             ev_discard_q <= discard;
-            ev_expired_q <= expire;
+            ev_expired_q <= {1'b0, expire} + {1'b0, next_leaves};
             ev_flush_q <= ts_reset_event;
             flush_count_q <= ts_reset_event ? level_q + {{(LEVEL_W - 1) {1'b0}}, wr_valid} : {LEVEL_W{1'b0}};
         end

@@ -22,7 +22,7 @@ module ahs_cdb_buffer_chk #(
     input wire [             12:0] level,
     input wire                     empty,
     input wire                     ev_discard,
-    input wire                     ev_expired,
+    input wire [              1:0] ev_expired,
     input wire                     ev_flush,
     input wire [             12:0] flush_count,
     input wire                     head_valid,
@@ -35,9 +35,13 @@ module ahs_cdb_buffer_chk #(
     input wire                     head_leaves,
     input wire                     discard,
     input wire                     expire,
-    input wire                     stage_valid,
-    input wire                     fetch,
-    input wire                     fetch_pending,
+    input wire                     next_valid,
+    input wire [             48:0] next_row,
+    input wire [             16:0] next_age,
+    input wire                     next_leaves,
+    input wire [              2:0] held,
+    input wire [              1:0] fetching,
+    input wire [              1:0] arriving,
     input wire [             12:0] stored,
     input wire                     ram_write,
     input wire [$clog2(DEPTH)-1:0] wr_ptr,
@@ -48,6 +52,7 @@ module ahs_cdb_buffer_chk #(
     localparam LEVEL_W = 13;
     localparam ROW_W   = 49;
     localparam ENTRY_W = 64 + ROW_W;
+    localparam SLOTS   = 4;
 
     localparam [63:0] HEAD_DELAY = 64'd3;
 
@@ -81,12 +86,13 @@ module ahs_cdb_buffer_chk #(
 
     assign checking = armed_q && (active_q === 1'b1);
 
-    // Level after this clock's write and decision
-    wire [LEVEL_W:0] level_after = {1'b0, level} + {{LEVEL_W{1'b0}}, wr_valid} - {{LEVEL_W{1'b0}}, head_leaves};
+    wire [1:0] leaving = {1'b0, head_leaves} + {1'b0, next_leaves};
+
+    // Level after this clock's write and decisions
+    wire [LEVEL_W:0] level_after = {1'b0, level} + {{LEVEL_W{1'b0}}, wr_valid} - {{(LEVEL_W - 1) {1'b0}}, leaving};
 
     // Rows held between the RAM and the decision
-    wire [LEVEL_W-1:0] held = stored + {{(LEVEL_W - 1) {1'b0}}, head_valid} + {{(LEVEL_W - 1) {1'b0}}, stage_valid}
-        + {{(LEVEL_W - 1) {1'b0}}, fetch_pending};
+    wire [LEVEL_W-1:0] in_flight = stored + {{(LEVEL_W - 3) {1'b0}}, held} + {{(LEVEL_W - 2) {1'b0}}, arriving};
 
     // Rows between the fetch and write pointers
     integer ram_span;
@@ -103,36 +109,43 @@ module ahs_cdb_buffer_chk #(
     // state.
     reg [ENTRY_W-1:0] expect_rows[$];
     reg [ROW_W-1:0] expect_head_q;
+    reg [ROW_W-1:0] expect_next_q;
     reg [63:0] expect_clock_q;
-    reg expect_known_q;
+    reg [63:0] next_clock_q;
     integer expect_count_q;
     reg [63:0] clock_q;
-    wire head_allowed = expect_known_q && (clock_q >= expect_clock_q + HEAD_DELAY);
+
+    wire head_allowed = (expect_count_q > 0) && (clock_q >= expect_clock_q + HEAD_DELAY);
+    wire next_allowed = (expect_count_q > 1) && (clock_q >= next_clock_q + HEAD_DELAY);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             expect_rows.delete();
             clock_q        <= 64'd0;
             expect_head_q  <= {ROW_W{1'b0}};
+            expect_next_q  <= {ROW_W{1'b0}};
             expect_clock_q <= 64'd0;
-            expect_known_q <= 1'b0;
+            next_clock_q   <= 64'd0;
             expect_count_q <= 0;
         end else begin
             clock_q <= clock_q + 64'd1;
             if (ts_reset_event) begin
                 expect_rows.delete();
             end else begin
-                if (head_leaves && expect_rows.size() != 0) begin
-                    void'(expect_rows.pop_front());
+                repeat (leaving) begin
+                    if (expect_rows.size() != 0) begin
+                        void'(expect_rows.pop_front());
+                    end
                 end
                 if (wr_valid) begin
                     expect_rows.push_back({clock_q, wr_birth, wr_hit});
                 end
             end
             expect_count_q <= expect_rows.size();
-            expect_known_q <= (expect_rows.size() != 0);
-            expect_head_q  <= (expect_rows.size() != 0) ? expect_rows[0][ROW_W-1:0] : {ROW_W{1'b0}};
-            expect_clock_q <= (expect_rows.size() != 0) ? expect_rows[0][ENTRY_W-1:ROW_W] : 64'd0;
+            expect_head_q  <= (expect_rows.size() > 0) ? expect_rows[0][ROW_W-1:0] : {ROW_W{1'b0}};
+            expect_clock_q <= (expect_rows.size() > 0) ? expect_rows[0][ENTRY_W-1:ROW_W] : 64'd0;
+            expect_next_q  <= (expect_rows.size() > 1) ? expect_rows[1][ROW_W-1:0] : {ROW_W{1'b0}};
+            next_clock_q   <= (expect_rows.size() > 1) ? expect_rows[1][ENTRY_W-1:ROW_W] : 64'd0;
         end
     end
 
@@ -161,7 +174,7 @@ module ahs_cdb_buffer_chk #(
     else $error("level does not follow writes and decisions");
 
     a_level_held :
-    assert property (@(posedge clk) disable iff (!checking) level == held)
+    assert property (@(posedge clk) disable iff (!checking) level == in_flight)
     else $error("level differs from the rows stored and held");
 
     a_level_scoreboard :
@@ -181,37 +194,35 @@ module ahs_cdb_buffer_chk #(
     // Read ahead
     // ------------------------------------------------------------------------
     a_fetch_stored :
-    assert property (@(posedge clk) disable iff (!checking) fetch |-> stored != {LEVEL_W{1'b0}})
+    assert property (@(posedge clk) disable iff (!checking) {11'd0, fetching} <= stored)
     else $error("RAM read of an unwritten row");
 
-    a_row_has_room :
-    assert property (@(posedge clk) disable iff (!checking)
-        fetch_pending && !ts_reset_event && head_valid && !head_leaves |-> !stage_valid)
-    else $error("RAM row arrives with both registers taken");
-
-    a_stage_behind_head :
-    assert property (@(posedge clk) disable iff (!checking) stage_valid |-> head_valid)
-    else $error("stage register holds a row while the head is empty");
+    a_slots_bound :
+    assert property (@(posedge clk) disable iff (!checking) held + {1'b0, arriving} <= SLOTS)
+    else $error("rows in flight exceed the free slots");
 
     a_no_same_row :
-    assert property (@(posedge clk) disable iff (!checking) fetch && ram_write |-> fetch_ptr != wr_ptr)
+    assert property (@(posedge clk) disable iff (!checking) fetching != 2'd0 && ram_write |-> fetch_ptr != wr_ptr)
     else $error("RAM row read in the clock it is written");
 
-    a_head_loaded :
-    assert property (@(posedge clk) disable iff (!checking)
-        !head_valid && level != {LEVEL_W{1'b0}} && !ts_reset_event |-> ##[1:2] (head_valid || ts_reset_event))
-    else $error("head not loaded within two clocks");
-
-    // The oldest hit is at the head exactly from HEAD_DELAY clocks after
-    // its write
+    // The oldest two hits are in the head and next slots exactly from
+    // HEAD_DELAY clocks after their writes
     a_head_delay :
     assert property (@(posedge clk) disable iff (!checking) head_valid == head_allowed)
     else $error("head not loaded exactly HEAD_DELAY clocks after its write");
 
+    a_next_delay :
+    assert property (@(posedge clk) disable iff (!checking) next_valid == next_allowed)
+    else $error("next hit not loaded exactly HEAD_DELAY clocks after its write");
+
     a_head_in_order :
     assert property (@(posedge clk) disable iff (!checking)
-        head_valid |-> expect_known_q && {head_birth, head_hit} == expect_head_q)
+        head_valid |-> {head_birth, head_hit} == expect_head_q)
     else $error("head differs from the oldest hit written");
+
+    a_next_in_order :
+    assert property (@(posedge clk) disable iff (!checking) next_valid |-> next_row == expect_next_q)
+    else $error("next hit differs from the second oldest hit written");
 
     // ------------------------------------------------------------------------
     // Decision
@@ -221,10 +232,11 @@ module ahs_cdb_buffer_chk #(
     else $error("head given more than one outcome");
 
     a_no_decision_in_flush :
-    assert property (@(posedge clk) disable iff (!checking) ts_reset_event |-> !of_valid && !head_leaves)
-    else $error("head decided in the flush clock");
+    assert property (@(posedge clk) disable iff (!checking)
+        ts_reset_event |-> !of_valid && !head_leaves && !next_leaves)
+    else $error("hit decided in the flush clock");
 
-    a_decided_when_ripe :
+    a_decided_when_due :
     assert property (@(posedge clk) disable iff (!checking)
         of_valid || discard |-> cfg_mode || head_age > {7'd0, cfg_decide_age})
     else $error("head decided before its ring bit is final");
@@ -238,16 +250,26 @@ module ahs_cdb_buffer_chk #(
     else $error("hit expired within AGE_LIMIT");
 
     a_match_rule :
-    assert property (@(posedge clk) disable iff (!checking) of_valid |-> head_match && (cfg_mode || head_due))
+    assert property (@(posedge clk) disable iff (!checking) of_valid |-> head_match && head_due)
     else $error("unmatched hit sent");
 
+    a_next_rule :
+    assert property (@(posedge clk) disable iff (!checking)
+        next_leaves |-> head_leaves && next_valid && next_age > {6'd0, cfg_age_limit})
+    else $error("next hit left without the head or within AGE_LIMIT");
+
     // Once decidable, the head leaves in the same clock unless it is matched
-    // and the output FIFO is full
+    // and the output FIFO is full, and an expired next hit leaves with it
     a_progress :
     assert property (@(posedge clk) disable iff (!checking)
         head_valid && !ts_reset_event && (head_expired || head_due) && (of_room || head_expired || !head_match)
             |-> head_leaves)
     else $error("decidable head not decided");
+
+    a_next_progress :
+    assert property (@(posedge clk) disable iff (!checking)
+        head_leaves && next_valid && next_age > {6'd0, cfg_age_limit} |-> next_leaves)
+    else $error("expired next hit kept behind a leaving head");
 
     a_hold_while_waiting :
     assert property (@(posedge clk) disable iff (!checking)
@@ -266,8 +288,10 @@ module ahs_cdb_buffer_chk #(
     else $error("discard event differs from the decision");
 
     a_event_expired :
-    assert property (@(posedge clk) disable iff (!checking) ##1 ev_expired == $past(expire))
-    else $error("expiry event differs from the decision");
+    assert property (@(posedge clk) disable iff (!checking) ##1 ev_expired == $past(
+        {1'b0, expire} + {1'b0, next_leaves}
+    ))
+    else $error("expiry count differs from the decisions");
 
     a_flush_count :
     assert property (@(posedge clk) disable iff (!checking) ##1 ev_flush == $past(
@@ -304,9 +328,9 @@ bind ahs_cdb_buffer ahs_cdb_buffer_chk #(
     .ev_expired    (ev_expired),
     .ev_flush      (ev_flush),
     .flush_count   (flush_count),
-    .head_valid    (head_valid_q),
-    .head_hit      (head_hit_q),
-    .head_birth    (head_birth_q),
+    .head_valid    (head_valid),
+    .head_hit      (head_hit),
+    .head_birth    (head_birth),
     .head_age      (head_age),
     .head_expired  (head_expired),
     .head_due      (head_due),
@@ -314,9 +338,13 @@ bind ahs_cdb_buffer ahs_cdb_buffer_chk #(
     .head_leaves   (head_leaves),
     .discard       (discard),
     .expire        (expire),
-    .stage_valid   (stage_valid_q),
-    .fetch         (fetch),
-    .fetch_pending (fetch_q),
+    .next_valid    (next_valid),
+    .next_row      (slot_row_q[1]),
+    .next_age      (next_age),
+    .next_leaves   (next_leaves),
+    .held          (held_q),
+    .fetching      (fetching),
+    .arriving      (arriving_q),
     .stored        (stored_q),
     .ram_write     (ram_write),
     .wr_ptr        (wr_ptr_q),
