@@ -97,7 +97,7 @@ elab-%:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: test-builds test-header test-unit test-top test-random test-ends tf-test chain-test cdb-test
+test: test-builds test-header test-unit test-top test-random test-ends tf-test chain-test cdb-test chain-cdb-test
 
 # Runs of one testbench in both simulators and from a random start state:
 # $(call run_rules,LOGS,BINARY,FILELIST,TOP,DUT,COVERAGE,KNOWN_FAIL)
@@ -609,9 +609,54 @@ $(eval $(call run_rules,$(CHAIN_LOGS),$(CHAIN_VERILATED),$(CHAIN_SIM)/all.f,tb_c
 chain-test: $(CHAIN_RUNS)
 	@$(summary) chain-test $(addsuffix .verdict,$^)
 
+# ----------------------------------------------------------------------------
+# Chained test: hit buffers feeding the sorter's links
+# ----------------------------------------------------------------------------
+CHAIN_CDB_F      := dv/chain/chain_cdb.f
+CHAIN_CDB_TESTS  := chain_cdb chain_cdb_trig chain_cdb_ts_reset chain_cdb_trig_ts_reset
+
+# This one also runs from a random start state of the hit buffers
+CHAIN_CDB_RANDOM_TESTS := chain_cdb
+
+# Failing tests kept in the suite; each one is listed in the README
+CHAIN_CDB_KNOWN_FAIL :=
+
+CHAIN_CDB_SIM       = $(BUILD)/chain_cdb
+CHAIN_CDB_SOURCES   = $(shell cat $(RTL_F) $(CDB_RTL_F) $(CHAIN_CDB_F) | grep -v '^+') $(SVA) $(CDB_SVA) \
+                      $(MACRO_MODEL) $(CDB_MACRO_MODEL)
+CHAIN_CDB_VERILATED = $(CHAIN_CDB_SIM)/verilator/Vtb_chain_cdb
+
+.PHONY: chain-cdb-test
+
+# Both RTL lists name the reset synchronizer, the RAM and the APB slave, so
+# every line is kept once.
+CHAIN_CDB_LIST = ( cat $(RTL_F) $(CDB_RTL_F); echo $(MACRO_MODEL); echo $(CDB_MACRO_MODEL); \
+                   printf '%s\n' $(SVA) $(CDB_SVA); cat $(CHAIN_CDB_F) ) | awk '!seen[$$0]++'
+
+$(CHAIN_CDB_SIM)/all.f: $(RTL_F) $(CDB_RTL_F) $(SVA) $(CDB_SVA) $(CHAIN_CDB_F)
+	@mkdir -p $(@D)
+	@$(CHAIN_CDB_LIST) > $@
+
+$(CHAIN_CDB_VERILATED): $(RTL_F) $(CDB_RTL_F) $(CHAIN_CDB_F) $(CHAIN_CDB_SOURCES)
+	@mkdir -p $(@D); $(CHAIN_CDB_LIST) > $(@D).f
+	@$(VERILATOR_SIM) -f $(@D).f --top-module tb_chain_cdb --Mdir $(@D) -o $(@F) \
+	    > $(CHAIN_CDB_SIM)/verilator.build.log 2>&1 \
+	  || { tail -40 $(CHAIN_CDB_SIM)/verilator.build.log; echo "FAIL build $@"; exit 1; }
+
+CHAIN_CDB_LOGS = $(CHAIN_CDB_SIM)/sim/logs
+CHAIN_CDB_RUNS = $(foreach test,$(CHAIN_CDB_TESTS),$(CHAIN_CDB_LOGS)/$(test).verilator.log \
+                   $(CHAIN_CDB_LOGS)/$(test).sim.log) \
+                 $(foreach test,$(CHAIN_CDB_RANDOM_TESTS),$(CHAIN_CDB_LOGS)/$(test).verilator.rand.log \
+                   $(CHAIN_CDB_LOGS)/$(test).sim.rand.log)
+
+$(eval $(call run_rules,$(CHAIN_CDB_LOGS),$(CHAIN_CDB_VERILATED),$(CHAIN_CDB_SIM)/all.f,tb_chain_cdb,$(CDB_TOP),$(CHAIN_CDB_SIM)/coverage,$(CHAIN_CDB_KNOWN_FAIL)))
+
+chain-cdb-test: $(CHAIN_CDB_RUNS)
+	@$(summary) chain-cdb-test $(addsuffix .verdict,$^)
+
 # Every Verilator model of make test, so that make starts the long builds first
 test-builds: $(BUILD)/sim/verilator/Vtb_top $(TF_VERILATED) $(TF_END_BINS) $(CHAIN_VERILATED) $(TF_UNIT_BIN) $(UNIT_BINS) \
-             $(CDB_VERILATED) $(CDB_END_BINS)
+             $(CDB_VERILATED) $(CDB_END_BINS) $(CHAIN_CDB_VERILATED)
 
 # ----------------------------------------------------------------------------
 # Coverage of the RTL from the Verilator runs of make test

@@ -66,7 +66,8 @@ package ahs_cdb_model_pkg;
   // hit sent in it
   localparam int        STALE_AGE        = 4095;
 
-  // Places where the specification leaves a choice, and what is accepted:
+  // Places where the specification leaves a choice, and one effect of
+  // simulation, with what the model accepts:
   // * The first clock out of reset is two or three clocks after the pin
   //   rises. The model takes it from the timestamp bus when ts_bus is
   //   reported, and otherwise from the synchronizer's two flops.
@@ -75,6 +76,10 @@ package ahs_cdb_model_pkg;
   //   clocks from PEAK_SPAN before the access cycle to the first access
   //   cycle is accepted. Every other read returns the value of its first
   //   access cycle exactly.
+  // * From a random start state, a reset synchronizer that starts low gives
+  //   the flops behind it no falling edge, so they are cleared only at the
+  //   first clock edge of the reset. The timestamp bus is therefore checked
+  //   to be 0 from the second edge of a reset on.
   localparam int        PEAK_SPAN        = 5;
   localparam int        SNAPSHOTS        = 8;
 
@@ -178,6 +183,7 @@ package ahs_cdb_model_pkg;
 
     // Reset state
     bit           in_reset;
+    longint       reset_edge;
     longint       first_clock;
     longint       release_edge;
 
@@ -250,6 +256,7 @@ package ahs_cdb_model_pkg;
       depth    = depth_of;
       replayed = 0;
       in_reset = 1'b1;
+      reset_edge = -1;
       first_clock = -1;
       release_edge = -1;
       worst_age = 0;
@@ -464,7 +471,7 @@ package ahs_cdb_model_pkg;
 
       // Reset pin
       while (reset_on.size() > 0 && reset_on[0] - 1 <= k) begin
-        void'(reset_on.pop_front());
+        reset_edge = reset_on.pop_front();
         enter_reset();
       end
       if (in_reset && reset_off.size() > 0 && reset_off[0] <= k) begin
@@ -683,8 +690,9 @@ package ahs_cdb_model_pkg;
       while (ts_reset_q.size() > 0 && ts_reset_q[0] - 1 <= k) void'(ts_reset_q.pop_front());
       while (trigger_q.size() > 0 && trigger_q[0] - 1 <= k) void'(trigger_q.pop_front());
       while (bus_q.size() > 0 && bus_q[0].clock - 1 <= k) begin
-        check(bus_q[0].value == 12'd0, $sformatf("timestamp bus 0x%03x in reset at edge %0d", bus_q[0].value,
-                                                 bus_q[0].clock));
+        if (bus_q[0].clock != reset_edge)
+          check(bus_q[0].value == 12'd0, $sformatf("timestamp bus 0x%03x in reset at edge %0d", bus_q[0].value,
+                                                   bus_q[0].clock));
         void'(bus_q.pop_front());
       end
       while (apb_q.size() > 0 && apb_q[0].clock - 1 <= k) begin
