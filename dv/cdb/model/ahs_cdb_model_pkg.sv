@@ -66,21 +66,15 @@ package ahs_cdb_model_pkg;
   // hit sent in it
   localparam int        STALE_AGE        = 4095;
 
-  // Places where the specification leaves a choice, and one effect of
-  // simulation, with what the model accepts:
+  // Places where the specification leaves a choice, with what the model
+  // accepts:
   // * The first clock out of reset is two or three clocks after the pin
   //   rises. The model takes it from the timestamp bus when ts_bus is
   //   reported, and otherwise from the synchronizer's two flops.
-  // * PEAK_LEVEL is not an event count and the delay from the buffer level
-  //   to it is not given; a value that the model's peak held in any of the
-  //   clocks from PEAK_SPAN before the access cycle to the first access
-  //   cycle is accepted. Every other read returns the value of its first
-  //   access cycle exactly.
-  // * From a random start state, a reset synchronizer that starts low gives
-  //   the flops behind it no falling edge, so they are cleared only at the
-  //   first clock edge of the reset. The timestamp bus is therefore checked
-  //   to be 0 from the second edge of a reset on.
-  localparam int        PEAK_SPAN        = 5;
+  // * A reset with no falling edge, as from power-up or from a random start
+  //   state whose synchronizer starts low, sets the outputs only at the
+  //   first rising edge. The timestamp bus is therefore checked to be 0 from
+  //   the second edge of a reset on.
   localparam int        SNAPSHOTS        = 8;
 
   // ==========================================================================
@@ -454,6 +448,7 @@ package ahs_cdb_model_pkg;
       bit          trig;
       int          decide_next;
       bit          move;
+      bit          left;
       cdb_kept_t   moved;
       cdb_kept_t   kept;
       cdb_return_t r;
@@ -564,18 +559,27 @@ package ahs_cdb_model_pkg;
         if (level_now > 0) event_add(C_FLUSHED, level_now);
         for (int i = 0; i < level_now; i++) void'(buffer.pop_front());
       end else if (level_now > 0 && buffer[0].written + HEAD_DELAY <= k) begin
-        age = int'(k - buffer[0].birth);
+        age  = int'(k - buffer[0].birth);
+        left = 1'b1;
         if (age > age_limit) begin
           event_add(C_EXPIRED);
           void'(buffer.pop_front());
-        end else if (mode || age > decide_age) begin
-          if (!mode && !ring[buffer[0].hit[15:5]]) begin
-            event_add(C_DISCARDED);
-            void'(buffer.pop_front());
-          end else if (out_now < OUT_DEPTH) begin
-            move  = 1'b1;
-            moved = buffer.pop_front();
-          end
+        end else if (!mode && age <= decide_age) begin
+          left = 1'b0;
+        end else if (!mode && !ring[buffer[0].hit[15:5]]) begin
+          event_add(C_DISCARDED);
+          void'(buffer.pop_front());
+        end else if (out_now < OUT_DEPTH) begin
+          move  = 1'b1;
+          moved = buffer.pop_front();
+        end else begin
+          left = 1'b0;
+        end
+
+        // Behind a head that leaves, an expired hit leaves as well
+        if (left && level_now > 1 && buffer[0].written + HEAD_DELAY <= k && k - buffer[0].birth > age_limit) begin
+          event_add(C_EXPIRED);
+          void'(buffer.pop_front());
         end
       end
 
@@ -706,13 +710,15 @@ package ahs_cdb_model_pkg;
     endfunction
 
     // The first clock out of reset is two or three clocks after the pin
-    // rises; the timestamp bus tells which, where it was reported
+    // rises; the timestamp bus tells which, where it was reported. The bus
+    // is 0 up to the first clock with a tick of 1, or with the epoch bit set
+    // by a TS_RESET pulse in the first clock.
     function longint resolve_first_clock(input longint rise);
       longint f;
       foreach (bus_q[i]) begin
         if (bus_q[i].clock <= rise) continue;
         if (bus_q[i].value == 12'd0) continue;
-        f = bus_q[i].clock - 1 - longint'(gray_to_tick(bus_q[i].value[10:0]));
+        f = bus_q[i].clock - 1 - longint'(gray_to_tick(bus_q[i].value[10:0])) - longint'(bus_q[i].value[11]);
         check(f == rise + 1 || f == rise + 2,
               $sformatf("first clock out of reset %0d, pin high from edge %0d", f, rise));
         return f;
@@ -931,9 +937,7 @@ package ahs_cdb_model_pkg;
 
     function void apb_do_read(input longint k, input cdb_apb_t a);
       bit        ok;
-      int        span;
       int        slot;
-      string     seen;
       bit [11:0] w;
       w = {a.addr[11:2], 2'b00};
       if (!mapped(a.addr)) begin
@@ -942,16 +946,10 @@ package ahs_cdb_model_pkg;
         return;
       end
       check(!a.slverr, $sformatf("read of 0x%03x answered PSLVERR", a.addr));
-      span = (w == CDB_COUNTER + 4 * C_PEAK_LEVEL) ? PEAK_SPAN : 1;
-      ok   = 1'b0;
-      seen = "";
-      for (int d = 1; d <= span; d++) begin
-        slot = int'((k - d) % SNAPSHOTS);
-        if (k - d < 0 || snap_clock[slot] != k - d) continue;
-        if (reg_value(a.addr, slot) == a.data) ok = 1'b1;
-        seen = {seen, $sformatf(" 0x%08x", reg_value(a.addr, slot))};
-      end
-      check(ok, $sformatf("read of 0x%03x in clock %0d: 0x%08x, expected one of%s", a.addr, k, a.data, seen));
+      slot = int'((k - 1) % SNAPSHOTS);
+      ok   = (snap_clock[slot] == k - 1) && (reg_value(a.addr, slot) == a.data);
+      check(ok, $sformatf("read of 0x%03x with access cycle %0d: 0x%08x, expected 0x%08x", a.addr, k, a.data,
+                          reg_value(a.addr, slot)));
       if (w >= CDB_COUNTER && w < CDB_COUNTER + 4 * C_PEAK_LEVEL) begin
         seen_value[(w - CDB_COUNTER) / 4] = a.data;
         seen_clock[(w - CDB_COUNTER) / 4] = k;
