@@ -29,8 +29,10 @@ module tb_chain_cdb;
   localparam real TRIG_HITS_PER_TICK = 0.64;
   localparam real TRIGGERS_PER_TICK  = 0.008;
 
-  // Clocks from a pixel hit to its EoC, up to the specification's T_COL
+  // Clocks from a pixel hit to its EoC, up to the specification's T_COL,
+  // and hits an EoC holds
   localparam int  PIXEL_DELAY_MAX    = 64;
+  localparam int  EOC_DEPTH          = 8;
 
   // Clocks by which the blocks' TS_RESET pulse follows the offer of the
   // sorter's command. At 0 the pulse is in the clock that ends at the edge
@@ -224,6 +226,7 @@ module tb_chain_cdb;
   longint              hits_made      [BLOCKS];
   longint              hits_sent      [BLOCKS];
   int                  worst_age      [BLOCKS];
+  longint              eoc_lost       [BLOCKS];
   int                  block_sent_hit [$];
   cdb_model            cdb            [BLOCKS];
 
@@ -434,11 +437,12 @@ module tb_chain_cdb;
         end
       end
 
-      // Hits reach their EoC
+      // Hits reach their EoC, which drops what it has no room for
       while (flight_at.size() > 0 && flight_at[0] <= n) begin
         hi = flight_hit.pop_front();
         void'(flight_at.pop_front());
-        eoc_hits[hit_log[hi].column >> 1].push_back(hi);
+        if (eoc_hits[hit_log[hi].column >> 1].size() < EOC_DEPTH) eoc_hits[hit_log[hi].column >> 1].push_back(hi);
+        else eoc_lost[b]++;
       end
 
       matrix_busy[b] = (flight_at.size() > 0);
@@ -845,8 +849,9 @@ module tb_chain_cdb;
     for (int b = 0; b < BLOCKS; b++) begin
       for (int k = 0; k < CDB_COUNTERS; k++) cdb_read(b, CDB_REG_COUNT + 12'(4 * k), value);
       cdb[b].finish(link_edge_at($time));
-      $display("[%0t] block %0d: %0d hits made, %0d sent in %0d frames, model %0d checks passed, %0d failed",
-               $time, b, hits_made[b], hits_sent[b], frames_seen[b], cdb[b].checks_passed, cdb[b].checks_failed);
+      $display("[%0t] block %0d: %0d hits made, %0d lost in full EoCs, %0d sent in %0d frames, model %0d checks passed, %0d failed",
+               $time, b, hits_made[b], eoc_lost[b], hits_sent[b], frames_seen[b], cdb[b].checks_passed,
+               cdb[b].checks_failed);
       $display("[%0t] block %0d: oldest hit %0d ticks at the sampling of its frame's last byte, limit %0d", $time, b,
                worst_age[b], LATENESS - 31);
       check(worst_age[b] <= LATENESS - 31, $sformatf("block %0d sent a hit %0d ticks old, above %0d", b, worst_age[b],
@@ -935,7 +940,8 @@ module tb_chain_cdb;
     longint waited;
     bit [31:0] value;
 
-    if (!$value$plusargs("TRAFFIC_US=%d", traffic_us)) traffic_us = 24;
+    // Triggers select about one hit in thirty, so the triggered runs are longer
+    if (!$value$plusargs("TRAFFIC_US=%d", traffic_us)) traffic_us = triggered ? 48 : 24;
     defaults();
     reset_all();
 
