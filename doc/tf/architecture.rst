@@ -27,7 +27,8 @@ drawn below.
                                                         | sr_*   |
                                                         v        |
                                +-- fit_credit, ---> pair_enum ---+
-                               |   out_credit           |
+                               |   out_credit  (narrow, |
+                               |                 issue) |
                                |                        | fi_*
                                |                        v
                  m_axis <-- track_out <-----fo_*----- fit
@@ -39,9 +40,10 @@ events, and gain x, y, z and phi in the geometry lanes. The hit store keeps
 them per layer in the slot of their slice and queues the slot as a step at
 its commit. The seed scan compares each middle-layer hit of buckets B - 1
 and B with all inner and outer entries of both buckets at once. The pair
-enumerator turns the matches into candidates, reads their entries and passes
-them to the fit between a header and a trailer marker, and the output unit
-packs tracks and markers into the packet.
+enumerator narrows the outer matches of each inner hit with the pair cut,
+turns the survivors into candidates, reads their entries and passes them to
+the fit between a header and a trailer marker, and the output unit packs
+tracks and markers into the packet.
 
 2 Slice Receiver
 ================
@@ -204,33 +206,105 @@ B - 1 is kept only when an outer hit of B matches, and the outer vector of the
 first inner hit is limited to B when that hit lies in B - 1.
 Stage 2 also counts the four halves of the vectors and forms the candidate
 count as the smaller of the pair count and CAND_MAX. A seed record with no
-candidate is dropped there. The others enter a 16-entry record FIFO, or go
+pair is dropped there. A header record carries the step's CAND_MAX in its
+count and the pair windows in its inner vector, both sampled in the clock of
+the take. The others enter a 16-entry record FIFO, or go
 straight to the enumerator when it is empty. The scan reserves an entry for
 each record it issues, so the two stages do not stall.
 
 6 Pair Enumerator
 =================
 
-The pair enumerator (ahs_tf_pair_enum) issues the pairs of its current
-record one per clock, by inner number and then outer number, with a priority
-encoder over groups of eight bits of each vector. The outer vector is
-reloaded for each inner hit, limited to B when the seed and that inner hit
-lie in B - 1. The capped count ends the seed, and the next record loads in
-the clock of its last pair. A marker takes one clock.
+6.1 Narrowing
+-------------
+
+The pair enumerator (ahs_tf_pair_enum) applies the pair cut of section 6.3 of
+the specification in a narrowing unit (ahs_tf_pair_narrow) and issues the
+surviving pairs from an issue stage behind it. The narrowing takes the scan's
+records one at a time into a record stage, which picks one item per clock: a
+marker, or the lowest inner number left in a seed record, with a priority
+encoder over groups of eight bits. The outer vector that goes with an inner
+hit is the seed's outer vector, limited to B when the seed and the inner hit
+lie in B - 1. The next record loads in the clock of the last pick, so a seed
+takes one clock per matching inner hit whatever its pairs.
+
+Each pick enters a lane (ahs_tf_pair_lane) of seven stages, listed below,
+while its record fields travel beside it in a delay line.
+
+===== =======================================================================
+Stage Result
+===== =======================================================================
+1     Picked entry as a one-hot select over the four slots, the seed's phi
+      and z, the outer vector and the two slot selects
+2     Inner phi and z from a 4H-way AND-OR, and the seed less the inner hit
+3,4   Two multiply-adds (ahs_tf_mul, 16 by 16 and 17 by 16 bits) giving the
+      predicted phi and z, with the seed as the addend
+5     Azimuth interval with its wrap and take-all flags, z interval clamped
+      to 18 bits, as in the seed scan
+6     The 2H outer entries of the step's slots compared at once and ANDed
+      with the outer vector
+7     Popcounts of the narrowed and the unnarrowed vector
+===== =======================================================================
+
+The seed enters each multiplier as the addend shifted up by 12 bits, so the
+floor of the specification is the upper bits of the sum and no rounding
+stage is needed. A ratio of zero sets the take-all flag of its coordinate in
+stage 5, which keeps every pair. The window fields are read directly from
+the store's flops. The slots of a step stay in use until its trailer
+issues, which is after every narrowing of the step. The pair windows of a
+step travel in its header record (the scan samples them with the other
+windows) and are latched when the header passes stage 4, so the items of an
+earlier step still in the lane keep their own windows.
+
+The cap stage after the lane counts the candidates of each seed against
+CAND_MAX, which the header record also carries. A narrowed inner hit gives
+the issue stage a group of its first min(kept, CAND_MAX less the seed's
+candidates so far) pairs. A group with no pair to issue, because the cut
+removed every pair or the cap was already reached, is dropped there, so it
+costs no issue clock. The cap drops and the pairs removed by the cut leave
+as counter events in the same clock, and the cap drops of the step are
+summed into the trailer marker as it passes. Groups and markers wait in a
+group FIFO of 16 entries (``AHS_TF_GROUP_DEPTH``). An entry is reserved for
+every pick until its item is dropped or loaded for issue, so the lane never
+stalls, and an item that finds the FIFO empty goes straight to the issue
+stage. The narrowing can therefore run up to 16 items ahead of the issue,
+across seeds and steps.
+
+6.2 Issue
+---------
+
+The issue stage holds one group or marker and issues one item per clock,
+the pairs of a group in outer order with a priority encoder over groups of
+eight bits. The last pair of a group, or a marker, loads the next entry in
+the same clock. A record taken in clock t gives its first item in clock
+t + 9 (``AHS_TF_NARROW_DEPTH``) when nothing waits ahead of it, and section
+6.4 of the specification bounds a record by that depth plus its matching
+inner hits and CAND_MAX - 1.
 
 An item issues only while the credit count is not zero. The count starts at
 OUT_DEPTH, falls by one per item and rises by one for each ``fit_credit``
 (a rejected candidate) and each ``out_credit`` (a beat sent), both possibly
 in one clock. An item holds its credit from its issue until it is rejected
-or sent, so the output FIFO cannot overflow.
+or sent, so the output FIFO cannot overflow. The narrowing goes on while
+the credits are exhausted until its reservations fill.
 
 The header marker carries the step record read from the store and the cuts
 (CHARGE, KAPPA_MAX, DZ_MAX) sampled in the clock of its issue. The trailer
 marker carries the Lost flag, the slice counts, the seeds, the candidates
-and the cap drops, which are each seed's pair count less its capped count,
-summed two stages after the record loads. Stage 1 registers the slot and
-index of the three hits, and the banks answer in the same clock. Stage 2
-registers the entries into ``fi_*``, with ``fi_prev`` marking hits of B - 1.
+issued and the cap drops. Stage 1 registers the slot and index of the three
+hits, and the banks answer in the same clock. Stage 2 registers the entries
+into ``fi_*``, with ``fi_prev`` marking hits of B - 1.
+
+6.3 Second lane
+---------------
+
+The narrowing is built so that a second lane can take two inner hits per
+clock. The record stage would pick the two lowest inner numbers, a second
+ahs_tf_pair_lane would run beside the first, and the cap stage would take
+the two groups in order, the second with the candidates left after the
+first, and write up to two entries into the group FIFO. The issue stage and
+the credits do not change. The latency budget of section 11 says whether
+one lane meets the targets.
 
 7 Fit
 =====
@@ -310,10 +384,11 @@ while it waits. ``out_credit`` pulses one clock after each beat taken.
 The registers unit (ahs_tf_regs) holds the map of section 9 of the
 specification. The address is decoded in the APB setup cycle and registered. A
 write answers in the first access cycle and a read in the second. A geometry
-write is accepted only when STATUS showed idle in the setup cycle. STATUS idle
-is the AND of a clear ENABLE, ``rx_idle`` (input held, FIFO empty, nothing in
-the lanes), ``core_idle`` (every slot free, scan and enumerator empty) and
-``fit_idle``. The 20 counters saturate at 32 bits. Their increments and clears
+or ratio write is accepted only when STATUS showed idle in the setup cycle, so
+the ratios are constant while any step runs and go to the lane without a
+step sample. STATUS idle is the AND of a clear ENABLE, ``rx_idle`` (input
+held, FIFO empty, nothing in the lanes), ``core_idle`` (every slot free, scan
+and enumerator empty) and ``fit_idle``. The 21 counters saturate at 32 bits. Their increments and clears
 are registered together, so a clear meets the events of the same clock and
 restarts the counter at their number.
 
@@ -330,14 +405,17 @@ Nets                  From           To          Content
 ``gh_*``, ``gs_*``    geom           hit_store   The same with positions,
                                                  two clocks later
 ``st_slots_free``     hit_store      slice_rx    Free slots for starts
-``sq_*``, ``win_*``   hit_store      seed_scan   Next step, window fields
+``sq_*``              hit_store      seed_scan   Next step
+``win_*``             hit_store      seed_scan,  Window fields of all slots
+                                     pair_enum
 ``sr_*``              seed_scan      pair_enum   Seed records and markers
 ``rd_*``, ``rec_*``   hit_store      pair_enum   Entries and step records
 ``sd_*``              pair_enum      hit_store   Step end and its slot
 ``fi_*``              pair_enum      fit         Markers and candidates
 ``fo_*``              fit            track_out   Markers and tracks
 ``*_credit``          fit, track_out pair_enum   Credits returned
-``cfg_*``, ``geo_*``  regs           units       Settings, geometry table
+``cfg_*``, ``geo_*``  regs           units       Settings, ratios, geometry
+                                                 table
 ``st_commit*``,       units          regs        Counter events, STATUS
 ``ev_*``, ``*_idle``
 ===================== ============== =========== ===========================
@@ -552,6 +630,7 @@ Geometry table          LINKS entries of 130 bits    12 entries
 Window fields           12H entries of 35 bits       384 entries
 Entry banks             24 RAMs of H/2 x 75 bits     24 x 16 entries
 Seed record             6H + 5 log2 H + 31 bits      248 bits, 16 in FIFO
+Group entry             2H + 2 log2 H + 12 bits      86 bits, 16 in FIFO
 Output FIFO             OUT_DEPTH x 184 bits         64 entries
 Input FIFO              16 x 292 bits                16 entries
 ======================= ============================ ======================
@@ -575,29 +654,39 @@ Each unit has a checker in rtl/tf/sva, bound into it and compiled into the
 track finder tests, with its assertions disabled in reset. The checks are
 listed below.
 
-===================== =======================================================
-Checker               Checks
-===================== =======================================================
-ahs_tf_slice_rx_chk   Ready low in reset and while held, FIFO bounds, one
-                      event per clock, event nesting, starts on their way
-                      within the free slots, one format error per discard,
-                      idle
-ahs_tf_geom_chk       Two-clock delay of hits and events, event order toward
-                      the store, table writes only with no slice in flight
-ahs_tf_hit_store_chk  Start with a free slot, hits only while loading, take
-                      of a complete slot in commit order, step queue within
-                      three entries, no release while a step or the entry
-                      reads can use the slot, every slot free once the units
-                      are quiet and at idle
-ahs_tf_seed_scan_chk  Record order and seed sequence, every seed scanned,
-                      record FIFO and reservation bounds, exactly-once masks
-ahs_tf_pair_enum_chk  Credit bound, issue with a credit, step order, step end
-                      at its trailer, pair order, exactly-once pairs
-ahs_tf_fit_chk        Fixed latency of 24, one outcome per item, trailer
-                      rejection counts, tracks plus rejections equal to the
-                      candidates, ranges of the fixed-point intermediates
-ahs_tf_track_out_chk  Stream held while waiting, beat types, one credit per
-                      beat, FIFO bounds, packet order and trailer fields
-ahs_tf_regs_chk       APB response timing and errors, geometry writes only
-                      when idle, WT and CAND_MAX clamps, counter monotony
-===================== =======================================================
+========================= =======================================================
+Checker                   Checks
+========================= =======================================================
+ahs_tf_slice_rx_chk       Ready low in reset and while held, FIFO bounds, one
+                          event per clock, event nesting, starts on their way
+                          within the free slots, one format error per discard,
+                          idle
+ahs_tf_geom_chk           Two-clock delay of hits and events, event order toward
+                          the store, table writes only with no slice in flight
+ahs_tf_hit_store_chk      Start with a free slot, hits only while loading, take
+                          of a complete slot in commit order, step queue within
+                          three entries, no release while a step or the entry
+                          reads can use the slot, every slot free once the units
+                          are quiet and at idle
+ahs_tf_seed_scan_chk      Record order and seed sequence, every seed scanned,
+                          record FIFO and reservation bounds, exactly-once masks
+ahs_tf_pair_enum_chk      Credit bound, issue with a credit, step order, step end
+                          at its trailer, pair order within a seed, exactly-once
+                          pairs, every group with a pair
+ahs_tf_pair_narrow_chk    Reservation and group FIFO bounds, narrowed pairs
+                          within the matches, cap within the kept pairs, every
+                          pair kept while both ratios are zero, pair windows from
+                          the step's header, ratios stable under a step
+ahs_tf_flow_chk           Credits against items in flight, packet order, trailer
+                          progress, the record bound of section 6.4 of the
+                          specification, exactly-once masks and candidate counts
+                          of the scan, no release under a waiting successor
+ahs_tf_fit_chk            Fixed latency of 24, one outcome per item, trailer
+                          rejection counts, tracks plus rejections equal to the
+                          candidates, ranges of the fixed-point intermediates
+ahs_tf_track_out_chk      Stream held while waiting, beat types, one credit per
+                          beat, FIFO bounds, packet order and trailer fields
+ahs_tf_regs_chk           APB response timing and errors, geometry and ratio
+                          writes only when idle, WT and CAND_MAX clamps, counter
+                          monotony
+========================= =======================================================

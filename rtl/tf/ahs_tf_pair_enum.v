@@ -1,5 +1,5 @@
 // ============================================================================
-// ahs_tf_pair_enum.v : candidate pairs, step markers and output credits
+// ahs_tf_pair_enum.v : pair cut, candidates, step markers and output credits
 // ============================================================================
 module ahs_tf_pair_enum #(
     parameter H         = 32,
@@ -12,6 +12,18 @@ module ahs_tf_pair_enum #(
     input wire [ 1:0] cfg_charge,
     input wire [31:0] cfg_kappa_max,
     input wire [31:0] cfg_dz_max,
+
+    // ratios, written only while idle
+    input wire [15:0] cfg_ratio_phi,
+    input wire [15:0] cfg_ratio_z,
+
+    // window fields of the store
+    input wire [4*H*16-1:0] win_in_phi,
+    input wire [4*H*16-1:0] win_in_z,
+    input wire [4*H*16-1:0] win_mid_phi,
+    input wire [4*H*16-1:0] win_mid_z,
+    input wire [4*H*16-1:0] win_out_phi,
+    input wire [4*H*16-1:0] win_out_z,
 
     // seed records of the scan
     input  wire                 sr_valid,
@@ -70,7 +82,8 @@ module ahs_tf_pair_enum #(
     output reg [181:0] fi_step,
 
     output wire        ev_cand,
-    output reg  [15:0] ev_cap_drops,
+    output wire [15:0] ev_cap_drops,
+    output wire [15:0] ev_cut_pairs,
     output wire        enum_idle
 );
 
@@ -80,117 +93,19 @@ module ahs_tf_pair_enum #(
     // Sizes
     // ------------------------------------------------------------------------
     // verilog_format: off
-    localparam INDEX_W  = $clog2(H);
-    localparam NUMBER_W = INDEX_W + 1;
-    localparam CREDIT_W = $clog2(OUT_DEPTH) + 1;
-    localparam PAIR_W   = 2 * INDEX_W + 3;
-    localparam GROUP_W  = 8;
-    localparam BIT_IW   = 3;
-    localparam GROUPS   = 2 * H / GROUP_W;
-    localparam GROUP_IW = NUMBER_W - BIT_IW;
+    localparam INDEX_W   = $clog2(H);
+    localparam NUMBER_W  = INDEX_W + 1;
+    localparam CREDIT_W  = $clog2(OUT_DEPTH) + 1;
+    localparam GROUP_W   = 8;
+    localparam BIT_IW    = 3;
+    localparam GROUPS    = 2 * H / GROUP_W;
+    localparam GROUP_IW  = NUMBER_W - BIT_IW;
 
-    localparam integer        OUT_DEPTH_I  = OUT_DEPTH;
-    localparam [CREDIT_W-1:0] CREDIT_RESET = OUT_DEPTH_I[CREDIT_W-1:0];
+    localparam integer         OUT_DEPTH_I  = OUT_DEPTH;
+    localparam [CREDIT_W-1:0]  CREDIT_RESET = OUT_DEPTH_I[CREDIT_W-1:0];
     // verilog_format: on
 
-    // ------------------------------------------------------------------------
-    // Pair walk helpers
-    // ------------------------------------------------------------------------
-    // The 2H-bit match vectors are walked in groups of GROUP_W bits with a
-    // flag per non-empty group, so the lowest set bit is found by two short
-    // priority encoders instead of one across all 2H bits.
-    function [GROUPS-1:0] group_flags;
-        input [2*H-1:0] bits;
-        integer group;
-        begin
-            for (group = 0; group < GROUPS; group = group + 1) begin
-                group_flags[group] = |bits[GROUP_W*group+:GROUP_W];
-            end
-        end
-    endfunction
-
-    function [GROUPS-1:0] lowest_group;
-        input [GROUPS-1:0] flags;
-        reg seen;
-        integer group;
-        begin
-            seen = 1'b0;
-            for (group = 0; group < GROUPS; group = group + 1) begin
-                lowest_group[group] = flags[group] && !seen;
-                seen                = seen || flags[group];
-            end
-        end
-    endfunction
-
-    function [GROUP_W-1:0] lowest_bit;
-        input [GROUP_W-1:0] bits;
-        reg seen;
-        integer position;
-        begin
-            seen = 1'b0;
-            for (position = 0; position < GROUP_W; position = position + 1) begin
-                lowest_bit[position] = bits[position] && !seen;
-                seen                 = seen || bits[position];
-            end
-        end
-    endfunction
-
-    // Bits of the group selected by a one-hot flag vector
-    function [GROUP_W-1:0] group_bits;
-        input [2*H-1:0] bits;
-        input [GROUPS-1:0] select;
-        integer group;
-        begin
-            group_bits = {GROUP_W{1'b0}};
-            for (group = 0; group < GROUPS; group = group + 1) begin
-                group_bits = group_bits | (bits[GROUP_W*group+:GROUP_W] & {GROUP_W{select[group]}});
-            end
-        end
-    endfunction
-
-    // The single bit of a group and a position within it
-    function [2*H-1:0] bit_mask;
-        input [GROUPS-1:0] group_select;
-        input [GROUP_W-1:0] bit_select;
-        integer group;
-        begin
-            for (group = 0; group < GROUPS; group = group + 1) begin
-                bit_mask[GROUP_W*group+:GROUP_W] = bit_select & {GROUP_W{group_select[group]}};
-            end
-        end
-    endfunction
-
-    function [GROUP_IW-1:0] encode_group;
-        input [GROUPS-1:0] one_hot;
-        integer bit_index;
-        integer group;
-        begin
-            encode_group = {GROUP_IW{1'b0}};
-            for (bit_index = 0; bit_index < GROUP_IW; bit_index = bit_index + 1) begin
-                for (group = 0; group < GROUPS; group = group + 1) begin
-                    if (((group >> bit_index) & 1) == 1) begin
-                        encode_group[bit_index] = encode_group[bit_index] | one_hot[group];
-                    end
-                end
-            end
-        end
-    endfunction
-
-    function [BIT_IW-1:0] encode_bit;
-        input [GROUP_W-1:0] one_hot;
-        integer bit_index;
-        integer position;
-        begin
-            encode_bit = {BIT_IW{1'b0}};
-            for (bit_index = 0; bit_index < BIT_IW; bit_index = bit_index + 1) begin
-                for (position = 0; position < GROUP_W; position = position + 1) begin
-                    if (((position >> bit_index) & 1) == 1) begin
-                        encode_bit[bit_index] = encode_bit[bit_index] | one_hot[position];
-                    end
-                end
-            end
-        end
-    endfunction
+    `include "ahs_tf_walk.vh"
 
     function [15:0] add_saturate;
         input [15:0] count;
@@ -203,77 +118,101 @@ module ahs_tf_pair_enum #(
     endfunction
 
     // ------------------------------------------------------------------------
-    // Current record and credits
+    // Pair cut and cap
     // ------------------------------------------------------------------------
-    reg                 cur_valid_q;
-    reg  [         1:0] cur_kind_q;
-    reg  [         1:0] cur_slot_q;
-    reg  [         1:0] prev_slot_q;
-    reg                 seed_prev_q;
-    reg  [ INDEX_W-1:0] seed_index_q;
-    reg  [     2*H-1:0] inner_q;
-    reg  [  GROUPS-1:0] inner_groups_q;
-    reg  [     2*H-1:0] outer_all_q;
-    reg  [     2*H-1:0] outer_q;
-    reg  [  GROUPS-1:0] outer_groups_q;
-    reg  [         3:0] left_q;
-    reg  [        15:0] seeds_q;
-    reg  [CREDIT_W-1:0] credit_q;
-    reg  [        15:0] step_cands_q;
-    reg  [        15:0] step_caps_q;
+    wire                     head_valid;
+    wire [              1:0] head_kind;
+    wire [              1:0] head_cur_slot;
+    wire [              1:0] head_prev_slot;
+    wire                     head_seed_prev;
+    wire [      INDEX_W-1:0] head_seed_index;
+    wire [     NUMBER_W-1:0] head_inner_number;
+    wire [          2*H-1:0] head_vector;
+    wire [             31:0] head_counts;
+    wire [AHS_TF_CAND_W-1:0] head_left;
+    wire                     issue_load;
+    wire                     narrow_idle;
 
-    wire                fire;
-    wire                fire_pair;
-    wire                fire_header;
-    wire                last_item;
-    wire                load;
-    wire [     2*H-1:0] cur_half;
-    wire [  GROUPS-1:0] cur_groups;
-    wire [  GROUPS-1:0] inner_group;
-    wire [ GROUP_W-1:0] inner_bits;
-    wire [ GROUP_W-1:0] inner_bit;
-    wire [  GROUPS-1:0] inner_groups_rest;
-    wire [  GROUPS-1:0] outer_group;
-    wire [ GROUP_W-1:0] outer_bits;
-    wire [ GROUP_W-1:0] outer_bit;
-    wire [  GROUPS-1:0] outer_groups_rest;
-    wire                outer_done;
-    wire                next_inner_prev;
-    wire                reload_cur_only;
-    wire [NUMBER_W-1:0] inner_number;
-    wire [NUMBER_W-1:0] outer_number;
-    wire [        15:0] cands_base;
-    wire [        15:0] caps_base;
+    ahs_tf_pair_narrow #(
+        .H(H)
+    ) u_narrow (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .cfg_ratio_phi    (cfg_ratio_phi),
+        .cfg_ratio_z      (cfg_ratio_z),
+        .win_in_phi       (win_in_phi),
+        .win_in_z         (win_in_z),
+        .win_mid_phi      (win_mid_phi),
+        .win_mid_z        (win_mid_z),
+        .win_out_phi      (win_out_phi),
+        .win_out_z        (win_out_z),
+        .sr_valid         (sr_valid),
+        .sr_kind          (sr_kind),
+        .sr_cur_slot      (sr_cur_slot),
+        .sr_prev_slot     (sr_prev_slot),
+        .sr_seed_prev     (sr_seed_prev),
+        .sr_seed_index    (sr_seed_index),
+        .sr_inner         (sr_inner),
+        .sr_outer         (sr_outer),
+        .sr_count         (sr_count),
+        .sr_seeds         (sr_seeds),
+        .sr_pop           (sr_pop),
+        .head_valid       (head_valid),
+        .head_kind        (head_kind),
+        .head_cur_slot    (head_cur_slot),
+        .head_prev_slot   (head_prev_slot),
+        .head_seed_prev   (head_seed_prev),
+        .head_seed_index  (head_seed_index),
+        .head_inner_number(head_inner_number),
+        .head_vector      (head_vector),
+        .head_counts      (head_counts),
+        .head_left        (head_left),
+        .head_take        (issue_load),
+        .ev_cap_drops     (ev_cap_drops),
+        .ev_cut_pairs     (ev_cut_pairs),
+        .narrow_idle      (narrow_idle)
+    );
+
+    // ------------------------------------------------------------------------
+    // Issue stage : one item per clock with a credit
+    // ------------------------------------------------------------------------
+    reg                      cur_valid_q;
+    reg  [              1:0] cur_kind_q;
+    reg  [              1:0] cur_slot_q;
+    reg  [              1:0] prev_slot_q;
+    reg                      seed_prev_q;
+    reg  [      INDEX_W-1:0] seed_index_q;
+    reg  [     NUMBER_W-1:0] inner_number_q;
+    reg  [          2*H-1:0] outer_q;
+    reg  [       GROUPS-1:0] outer_groups_q;
+    reg  [AHS_TF_CAND_W-1:0] left_q;
+    reg  [             31:0] counts_q;
+    reg  [     CREDIT_W-1:0] credit_q;
+    reg  [             15:0] step_cands_q;
+
+    wire                     fire;
+    wire                     fire_pair;
+    wire                     fire_header;
+    wire                     last_item;
+    wire [       GROUPS-1:0] outer_group;
+    wire [      GROUP_W-1:0] outer_bits;
+    wire [      GROUP_W-1:0] outer_bit;
+    wire [       GROUPS-1:0] outer_groups_rest;
+    wire [     NUMBER_W-1:0] outer_number;
+    wire [             15:0] cands_base;
 
     assign fire = cur_valid_q && (credit_q != {CREDIT_W{1'b0}});
     assign fire_pair = fire && (cur_kind_q == AHS_TF_KIND_TRACK);
     assign fire_header = fire && (cur_kind_q == AHS_TF_KIND_HEADER);
-    assign last_item = (cur_kind_q != AHS_TF_KIND_TRACK) || (left_q == 4'd1);
-    assign load = sr_valid && (!cur_valid_q || (fire && last_item));
-    assign sr_pop = load;
+    assign last_item = (cur_kind_q != AHS_TF_KIND_TRACK) || (left_q == {{(AHS_TF_CAND_W - 1) {1'b0}}, 1'b1});
+    assign issue_load = head_valid && (!cur_valid_q || (fire && last_item));
 
-    // Lowest inner number, then lowest outer number
-    assign cur_half = {{H{1'b1}}, {H{1'b0}}};
-    assign cur_groups = {{(GROUPS / 2) {1'b1}}, {(GROUPS / 2) {1'b0}}};
-
-    assign inner_group = lowest_group(inner_groups_q);
-    assign inner_bits = group_bits(inner_q, inner_group);
-    assign inner_bit = lowest_bit(inner_bits);
-    assign inner_groups_rest = (inner_bits == inner_bit) ? (inner_groups_q & ~inner_group) : inner_groups_q;
-    assign inner_number = {encode_group(inner_group), encode_bit(inner_bit)};
-
+    // Lowest outer number left in the group
     assign outer_group = lowest_group(outer_groups_q);
     assign outer_bits = group_bits(outer_q, outer_group);
     assign outer_bit = lowest_bit(outer_bits);
     assign outer_groups_rest = (outer_bits == outer_bit) ? (outer_groups_q & ~outer_group) : outer_groups_q;
     assign outer_number = {encode_group(outer_group), encode_bit(outer_bit)};
-
-    // Once the outer hits of an inner hit are used up, the next inner hit
-    // takes them again, only those of B when both seed and inner hit lie in
-    // B - 1.
-    assign outer_done = (outer_groups_rest == {GROUPS{1'b0}});
-    assign next_inner_prev = |inner_groups_rest[GROUPS/2-1:0];
-    assign reload_cur_only = seed_prev_q && next_inner_prev;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -283,44 +222,29 @@ module ahs_tf_pair_enum #(
             prev_slot_q    <= 2'd0;
             seed_prev_q    <= 1'b0;
             seed_index_q   <= {INDEX_W{1'b0}};
-            inner_q        <= {2 * H{1'b0}};
-            inner_groups_q <= {GROUPS{1'b0}};
-            outer_all_q    <= {2 * H{1'b0}};
+            inner_number_q <= {NUMBER_W{1'b0}};
             outer_q        <= {2 * H{1'b0}};
             outer_groups_q <= {GROUPS{1'b0}};
-            left_q         <= 4'd0;
-            seeds_q        <= 16'd0;
-        end else if (load) begin
+            left_q         <= {AHS_TF_CAND_W{1'b0}};
+            counts_q       <= 32'd0;
+        end else if (issue_load) begin
             cur_valid_q    <= 1'b1;
-            cur_kind_q     <= sr_kind;
-            cur_slot_q     <= sr_cur_slot;
-            prev_slot_q    <= sr_prev_slot;
-            seed_prev_q    <= sr_seed_prev;
-            seed_index_q   <= sr_seed_index;
-            inner_q        <= sr_inner;
-            inner_groups_q <= group_flags(sr_inner);
-            outer_all_q    <= sr_outer;
-            outer_q        <= sr_first_outer;
-            outer_groups_q <= group_flags(sr_first_outer);
-            left_q         <= sr_count;
-            seeds_q        <= sr_seeds;
+            cur_kind_q     <= head_kind;
+            cur_slot_q     <= head_cur_slot;
+            prev_slot_q    <= head_prev_slot;
+            seed_prev_q    <= head_seed_prev;
+            seed_index_q   <= head_seed_index;
+            inner_number_q <= head_inner_number;
+            outer_q        <= head_vector;
+            outer_groups_q <= group_flags(head_vector);
+            left_q         <= head_left;
+            counts_q       <= head_counts;
         end else if (fire && last_item) begin
             cur_valid_q <= 1'b0;
         end else if (fire_pair) begin
-            left_q <= left_q - 4'd1;
-            if (outer_done) begin
-                inner_q <= inner_q & ~bit_mask(inner_group, inner_bit);
-                inner_groups_q <= inner_groups_rest;
-                outer_q <= reload_cur_only ? (outer_all_q & cur_half) : outer_all_q;
-                outer_groups_q <= reload_cur_only ? (group_flags(
-                    outer_all_q
-                ) & cur_groups) : group_flags(
-                    outer_all_q
-                );
-            end else begin
-                outer_q        <= outer_q & ~bit_mask(outer_group, outer_bit);
-                outer_groups_q <= outer_groups_rest;
-            end
+            outer_q        <= outer_q & ~bit_mask(outer_group, outer_bit);
+            outer_groups_q <= outer_groups_rest;
+            left_q         <= left_q - {{(AHS_TF_CAND_W - 1) {1'b0}}, 1'b1};
         end
     end
 
@@ -335,70 +259,14 @@ module ahs_tf_pair_enum #(
         end
     end
 
-    // ------------------------------------------------------------------------
-    // Cap drops of each seed, from its match counts
-    // ------------------------------------------------------------------------
-    // The pairs of a seed are counted in two stages after its load. The
-    // trailer issues at the earliest two clocks after the load of the last
-    // seed, and its record takes the step's cap drops one stage later still.
-    reg                 c1_valid_q;
-    reg                 c1_seed_prev_q;
-    reg  [         3:0] c1_count_q;
-    reg  [NUMBER_W-1:0] c1_inner_prev_q;
-    reg  [NUMBER_W-1:0] c1_inner_cur_q;
-    reg  [NUMBER_W-1:0] c1_outer_prev_q;
-    reg  [NUMBER_W-1:0] c1_outer_cur_q;
-    reg                 c2_valid_q;
-    reg  [         3:0] c2_count_q;
-    reg  [  PAIR_W-1:0] c2_pairs_q;
-
-    wire [  PAIR_W-1:0] outer_all;
-    wire [  PAIR_W-1:0] outer_for_prev;
-    wire [  PAIR_W-1:0] seed_pairs;
-    wire [  PAIR_W-1:0] seed_caps;
-
-    assign outer_all      = {{(PAIR_W - NUMBER_W) {1'b0}}, c1_outer_prev_q} + {{(PAIR_W - NUMBER_W) {1'b0}}, c1_outer_cur_q};
-    assign outer_for_prev = c1_seed_prev_q ? {{(PAIR_W - NUMBER_W) {1'b0}}, c1_outer_cur_q} : outer_all;
-    assign seed_pairs     = ({{(PAIR_W - NUMBER_W) {1'b0}}, c1_inner_cur_q} * outer_all)
-        + ({{(PAIR_W - NUMBER_W) {1'b0}}, c1_inner_prev_q} * outer_for_prev);
-    assign seed_caps = c2_pairs_q - {{(PAIR_W - 4) {1'b0}}, c2_count_q};
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            c1_valid_q <= 1'b0;
-            c2_valid_q <= 1'b0;
-        end else begin
-            c1_valid_q <= load && (sr_kind == AHS_TF_KIND_TRACK);
-            c2_valid_q <= c1_valid_q;
-        end
-    end
-
-    always @(posedge clk) begin
-        c1_seed_prev_q  <= sr_seed_prev;
-        c1_count_q      <= sr_count;
-        c1_inner_prev_q <= sr_inner_prev_count;
-        c1_inner_cur_q  <= sr_inner_cur_count;
-        c1_outer_prev_q <= sr_outer_prev_count;
-        c1_outer_cur_q  <= sr_outer_cur_count;
-        c2_count_q      <= c1_count_q;
-        c2_pairs_q      <= seed_pairs;
-    end
-
-    // Step counts for the trailer
+    // Candidates of the step for the trailer
     assign cands_base = fire_header ? 16'd0 : step_cands_q;
-    assign caps_base  = fire_header ? 16'd0 : step_caps_q;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             step_cands_q <= 16'd0;
-            step_caps_q  <= 16'd0;
-            ev_cap_drops <= 16'd0;
         end else begin
             step_cands_q <= add_saturate(cands_base, {15'd0, fire_pair});
-            step_caps_q <= add_saturate(
-                caps_base, c2_valid_q ? {{(16 - PAIR_W) {1'b0}}, seed_caps} : 16'd0
-            );
-            ev_cap_drops <= c2_valid_q ? {{(16 - PAIR_W) {1'b0}}, seed_caps} : 16'd0;
         end
     end
 
@@ -421,14 +289,15 @@ module ahs_tf_pair_enum #(
         end else begin
             step_record[AHS_TF_ST_LOST_BIT] = rec_lost;
             step_record[AHS_TF_ST_TAKEN_IN_LSB+:AHS_TF_TAKEN_W] = rec_taken[0+:AHS_TF_TAKEN_W];
-            step_record[AHS_TF_ST_TAKEN_MD_LSB+:AHS_TF_TAKEN_W]    = rec_taken[AHS_TF_TAKEN_W+:AHS_TF_TAKEN_W];
-            step_record[AHS_TF_ST_TAKEN_OT_LSB+:AHS_TF_TAKEN_W]    = rec_taken[2*AHS_TF_TAKEN_W+:AHS_TF_TAKEN_W];
+            step_record[AHS_TF_ST_TAKEN_MD_LSB+:AHS_TF_TAKEN_W] = rec_taken[AHS_TF_TAKEN_W+:AHS_TF_TAKEN_W];
+            step_record[AHS_TF_ST_TAKEN_OT_LSB+:AHS_TF_TAKEN_W] = rec_taken[2*AHS_TF_TAKEN_W+:AHS_TF_TAKEN_W];
             step_record[AHS_TF_ST_DROP_IN_LSB+:AHS_TF_CNT_W] = rec_drop[0+:AHS_TF_CNT_W];
             step_record[AHS_TF_ST_DROP_MD_LSB+:AHS_TF_CNT_W] = rec_drop[AHS_TF_CNT_W+:AHS_TF_CNT_W];
-            step_record[AHS_TF_ST_DROP_OT_LSB+:AHS_TF_CNT_W]       = rec_drop[2*AHS_TF_CNT_W+:AHS_TF_CNT_W];
+            step_record[AHS_TF_ST_DROP_OT_LSB+:AHS_TF_CNT_W] = rec_drop[2*AHS_TF_CNT_W+:AHS_TF_CNT_W];
             step_record[AHS_TF_ST_UNUSED_LSB+:AHS_TF_CNT_W] = rec_unused;
-            step_record[AHS_TF_ST_SEEDS_LSB+:AHS_TF_CNT_W] = seeds_q;
+            step_record[AHS_TF_ST_SEEDS_LSB+:AHS_TF_CNT_W] = counts_q[0+:AHS_TF_CNT_W];
             step_record[AHS_TF_ST_CANDS_LSB+:AHS_TF_CNT_W] = step_cands_q;
+            step_record[AHS_TF_ST_CAP_LSB+:AHS_TF_CNT_W] = counts_q[AHS_TF_CNT_W+:AHS_TF_CNT_W];
         end
     end
 
@@ -446,7 +315,7 @@ module ahs_tf_pair_enum #(
     wire [              1:0] middle_slot;
     wire [              1:0] outer_slot;
 
-    assign inner_slot  = inner_number[INDEX_W] ? cur_slot_q : prev_slot_q;
+    assign inner_slot  = inner_number_q[INDEX_W] ? cur_slot_q : prev_slot_q;
     assign middle_slot = seed_prev_q ? prev_slot_q : cur_slot_q;
     assign outer_slot  = outer_number[INDEX_W] ? cur_slot_q : prev_slot_q;
 
@@ -462,8 +331,8 @@ module ahs_tf_pair_enum #(
         if (fire) begin
             e1_kind_q  <= cur_kind_q;
             e1_slot_q  <= {outer_slot, middle_slot, inner_slot};
-            e1_index_q <= {outer_number[INDEX_W-1:0], seed_index_q, inner_number[INDEX_W-1:0]};
-            e1_prev_q  <= {!outer_number[INDEX_W], seed_prev_q, !inner_number[INDEX_W]};
+            e1_index_q <= {outer_number[INDEX_W-1:0], seed_index_q, inner_number_q[INDEX_W-1:0]};
+            e1_prev_q  <= {!outer_number[INDEX_W], seed_prev_q, !inner_number_q[INDEX_W]};
         end
         if (fire && (cur_kind_q != AHS_TF_KIND_TRACK)) begin
             e1_step_q <= step_record;
@@ -503,12 +372,17 @@ module ahs_tf_pair_enum #(
             fi_y    <= rd_y;
             fi_z    <= rd_z;
             fi_step <= e1_step_q;
-            if (e1_kind_q == AHS_TF_KIND_TRAILER) begin
-                fi_step[AHS_TF_ST_CAP_LSB+:AHS_TF_CNT_W] <= step_caps_q;
-            end
         end
     end
 
-    assign enum_idle = !cur_valid_q && !e1_valid_q && !fi_valid;
+    assign enum_idle = narrow_idle && !cur_valid_q && !e1_valid_q && !fi_valid;
+
+    // ------------------------------------------------------------------------
+    // Unused record fields
+    // ------------------------------------------------------------------------
+    // The scan's first outer vector and match counts describe the pairs
+    // before the cut, which the narrowing forms again per inner hit.
+    wire unused_record = ^{sr_first_outer, sr_inner_prev_count, sr_inner_cur_count, sr_outer_prev_count,
+                           sr_outer_cur_count};
 
 endmodule

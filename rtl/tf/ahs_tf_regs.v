@@ -30,6 +30,10 @@ module ahs_tf_regs #(
     output wire [31:0] cfg_kappa_max,
     output wire [31:0] cfg_dz_max,
     output wire [ 3:0] cfg_cand_max,
+    output wire [15:0] cfg_wp_pair,
+    output wire [15:0] cfg_wz_pair,
+    output wire [15:0] cfg_ratio_phi,
+    output wire [15:0] cfg_ratio_z,
     // geometry table access
     output wire        geo_wr_en,
     output wire [ 3:0] geo_wr_link,
@@ -55,6 +59,7 @@ module ahs_tf_regs #(
     input  wire        ev_seed,
     input  wire        ev_cand,
     input  wire [15:0] ev_cap_drops,
+    input  wire [15:0] ev_cut_pairs,
     input  wire [ 2:0] ev_reject,
     input  wire        ev_track
 );
@@ -112,10 +117,12 @@ module ahs_tf_regs #(
     wire                  decode_global;
     wire                  decode_counter;
     wire                  decode_geometry;
+    wire                  decode_ratio;
     wire                  decode_mapped;
 
     assign decode_geo_link = apb_paddr[8:5];
-    assign decode_global = (apb_paddr[11:6] == 6'd0) && (apb_paddr[5:2] <= AHS_TF_REG_CAND_MAX[5:2]);
+    assign decode_global = (apb_paddr[11:6] == 6'd0);
+    assign decode_ratio = (apb_paddr[11:3] == AHS_TF_REG_RATIO_PHI[11:3]);
     assign decode_counter = (apb_paddr[11:8] == 4'd0) && (apb_paddr[7:2] >= AHS_TF_REG_COUNTERS[7:2]) &&
         (apb_paddr[7:2] < AHS_TF_REG_COUNTERS[7:2] + COUNTERS);
     assign decode_geometry = (apb_paddr[11:9] == AHS_TF_REG_GEOMETRY[11:9]) &&
@@ -125,8 +132,8 @@ module ahs_tf_regs #(
     // ------------------------------------------------------------------------
     // APB transfer sequencing
     // ------------------------------------------------------------------------
-    // A geometry write is refused unless the block was idle in the setup
-    // cycle.
+    // A geometry or ratio write is refused unless the block was idle in the
+    // setup cycle.
     wire [     11:2] access_addr;
     wire             access_write;
     wire             access_ok;
@@ -136,7 +143,7 @@ module ahs_tf_regs #(
     wire             remote_start;
     wire [      1:0] apb_state;
 
-    assign decode_ok = decode_mapped && !(apb_pwrite && decode_geometry && !status_idle);
+    assign decode_ok = decode_mapped && !(apb_pwrite && (decode_geometry || decode_ratio) && !status_idle);
 
     ahs_apb_slave u_apb (
         .clk          (clk),
@@ -175,6 +182,10 @@ module ahs_tf_regs #(
     reg  [   AHS_TF_CUT_W-1:0] kappa_max_q;
     reg  [   AHS_TF_CUT_W-1:0] dz_max_q;
     reg  [  AHS_TF_CAND_W-1:0] cand_max_q;
+    reg  [   AHS_TF_WIN_W-1:0] wp_pair_q;
+    reg  [   AHS_TF_WIN_W-1:0] wz_pair_q;
+    reg  [ AHS_TF_RATIO_W-1:0] ratio_phi_q;
+    reg  [ AHS_TF_RATIO_W-1:0] ratio_z_q;
     wire [          REG_W-1:0] strobe_bits;
     wire [          REG_W-1:0] write_bits;
     wire [          REG_W-1:0] ctrl_merged;
@@ -184,6 +195,10 @@ module ahs_tf_regs #(
     wire [   AHS_TF_WIN_W-1:0] wz_in_merged;
     wire [   AHS_TF_WIN_W-1:0] wp_out_merged;
     wire [   AHS_TF_WIN_W-1:0] wz_out_merged;
+    wire [   AHS_TF_WIN_W-1:0] wp_pair_merged;
+    wire [   AHS_TF_WIN_W-1:0] wz_pair_merged;
+    wire [ AHS_TF_RATIO_W-1:0] ratio_phi_merged;
+    wire [ AHS_TF_RATIO_W-1:0] ratio_z_merged;
     wire [   AHS_TF_CUT_W-1:0] kappa_merged;
     wire [   AHS_TF_CUT_W-1:0] dz_merged;
     wire [          REG_W-1:0] ctrl_value;
@@ -208,6 +223,10 @@ module ahs_tf_regs #(
     assign wz_in_merged = (wz_in_q & ~strobe_bits[15:0]) | write_bits[15:0];
     assign wp_out_merged = (wp_out_q & ~strobe_bits[15:0]) | write_bits[15:0];
     assign wz_out_merged = (wz_out_q & ~strobe_bits[15:0]) | write_bits[15:0];
+    assign wp_pair_merged = (wp_pair_q & ~strobe_bits[15:0]) | write_bits[15:0];
+    assign wz_pair_merged = (wz_pair_q & ~strobe_bits[15:0]) | write_bits[15:0];
+    assign ratio_phi_merged = (ratio_phi_q & ~strobe_bits[15:0]) | write_bits[15:0];
+    assign ratio_z_merged = (ratio_z_q & ~strobe_bits[15:0]) | write_bits[15:0];
     assign kappa_merged = (kappa_max_q & ~strobe_bits) | write_bits;
     assign dz_merged = (dz_max_q & ~strobe_bits) | write_bits;
 
@@ -223,6 +242,10 @@ module ahs_tf_regs #(
             kappa_max_q <= AHS_TF_KAPPA_MAX_RESET;
             dz_max_q    <= AHS_TF_DZ_MAX_RESET;
             cand_max_q  <= AHS_TF_CAND_MAX_RESET;
+            wp_pair_q   <= AHS_TF_WP_PAIR_RESET;
+            wz_pair_q   <= AHS_TF_WZ_PAIR_RESET;
+            ratio_phi_q <= AHS_TF_RATIO_RESET;
+            ratio_z_q   <= AHS_TF_RATIO_RESET;
         end else if (reg_write) begin
             case (write_addr)
                 AHS_TF_REG_CTRL: begin
@@ -242,6 +265,10 @@ module ahs_tf_regs #(
                     cand_max_q <= (cand_merged[AHS_TF_CAND_W-1:0] < CAND_MIN) ? CAND_MIN :
                         cand_merged[AHS_TF_CAND_W-1:0];
                 end
+                AHS_TF_REG_WP_PAIR: wp_pair_q <= wp_pair_merged;
+                AHS_TF_REG_WZ_PAIR: wz_pair_q <= wz_pair_merged;
+                AHS_TF_REG_RATIO_PHI: ratio_phi_q <= ratio_phi_merged;
+                AHS_TF_REG_RATIO_Z: ratio_z_q <= ratio_z_merged;
                 default: begin
                 end
             endcase
@@ -258,6 +285,10 @@ module ahs_tf_regs #(
     assign cfg_kappa_max = kappa_max_q;
     assign cfg_dz_max    = dz_max_q;
     assign cfg_cand_max  = cand_max_q;
+    assign cfg_wp_pair   = wp_pair_q;
+    assign cfg_wz_pair   = wz_pair_q;
+    assign cfg_ratio_phi = ratio_phi_q;
+    assign cfg_ratio_z   = ratio_z_q;
 
     // ------------------------------------------------------------------------
     // Geometry table access
@@ -338,6 +369,7 @@ module ahs_tf_regs #(
     assign increment[AHS_TF_CNT_REJ_CHARGE*INC_W+:INC_W] = flag(ev_reject[AHS_TF_REJ_CHARGE]);
     assign increment[AHS_TF_CNT_TRACKS*INC_W+:INC_W] = flag(ev_track);
     assign increment[AHS_TF_CNT_TAKEN*INC_W+:INC_W] = st_commit ? taken_sum : {INC_W{1'b0}};
+    assign increment[AHS_TF_CNT_CUT*INC_W+:INC_W] = widen(ev_cut_pairs);
 
     // A write of any value, with any strobes, clears a counter.
     assign counter_write = reg_write && (access_addr[11:8] == 4'd0) &&
@@ -404,6 +436,10 @@ module ahs_tf_regs #(
             AHS_TF_REG_KAPPA_MAX: global_value = kappa_max_q;
             AHS_TF_REG_DZ_MAX:    global_value = dz_max_q;
             AHS_TF_REG_CAND_MAX:  global_value = cand_value;
+            AHS_TF_REG_WP_PAIR:   global_value[AHS_TF_WIN_W-1:0] = wp_pair_q;
+            AHS_TF_REG_WZ_PAIR:   global_value[AHS_TF_WIN_W-1:0] = wz_pair_q;
+            AHS_TF_REG_RATIO_PHI: global_value[AHS_TF_RATIO_W-1:0] = ratio_phi_q;
+            AHS_TF_REG_RATIO_Z:   global_value[AHS_TF_RATIO_W-1:0] = ratio_z_q;
             default:              global_value = {REG_W{1'b0}};
         endcase
     end

@@ -14,6 +14,8 @@ module ahs_tf_seed_scan #(
     input wire [15:0] cfg_wp_out,
     input wire [15:0] cfg_wz_out,
     input wire [ 3:0] cfg_cand_max,
+    input wire [15:0] cfg_wp_pair,
+    input wire [15:0] cfg_wz_pair,
 
     // step queue of the store
     input  wire               sq_valid,
@@ -423,11 +425,12 @@ module ahs_tf_seed_scan #(
     reg  [        1:0] r1_cur_q;
     reg  [        1:0] r1_prev_q;
     reg  [        3:0] r1_cand_max_q;
+    reg  [       31:0] r1_pair_window_q;
     reg  [       15:0] r1_seeds_q;
     reg  [    2*H-1:0] r1_inner_q;
     reg  [    2*H-1:0] r1_outer_q;
 
-    wire [    2*H-1:0] match           [0:1];
+    wire [    2*H-1:0] match            [0:1];
 
     generate
         for (gk = 0; gk < 2; gk = gk + 1) begin : g_side
@@ -550,7 +553,8 @@ module ahs_tf_seed_scan #(
         r1_seed_index_q <= seed_index_q;
         r1_cur_q <= issue_cur;
         r1_prev_q <= issue_prev;
-        r1_cand_max_q <= cand_max_q;
+        r1_cand_max_q <= !idle ? cand_max_q : (cfg_cand_max == 4'd0) ? 4'd1 : cfg_cand_max;
+        r1_pair_window_q <= {cfg_wz_pair, cfg_wp_pair};
         r1_seeds_q      <= {{(16 - FILL_W) {1'b0}}, seeds_prev_q} + {{(16 - FILL_W) {1'b0}}, seeds_cur_q};
         r1_inner_q <= match[0];
         r1_outer_q <= match[1];
@@ -666,20 +670,29 @@ module ahs_tf_seed_scan #(
     end
 
     always @(posedge clk) begin
-        r2_kind_q        <= r1_kind_q;
-        r2_seed_prev_q   <= r1_seed_prev_q;
-        r2_seed_index_q  <= r1_seed_index_q;
-        r2_cur_q         <= r1_cur_q;
-        r2_prev_q        <= r1_prev_q;
-        r2_seeds_q       <= r1_seeds_q;
-        r2_inner_q       <= inner_kept;
-        r2_outer_q       <= r1_outer_q;
+        r2_kind_q       <= r1_kind_q;
+        r2_seed_prev_q  <= r1_seed_prev_q;
+        r2_seed_index_q <= r1_seed_index_q;
+        r2_cur_q        <= r1_cur_q;
+        r2_prev_q       <= r1_prev_q;
+        r2_seeds_q      <= r1_seeds_q;
+        r2_inner_q      <= inner_kept;
+        r2_outer_q      <= r1_outer_q;
+
+        // A header record carries the pair windows in the low bits of its
+        // vectors
+        if (r1_kind_q == AHS_TF_KIND_HEADER) begin
+            r2_inner_q       <= {2 * H{1'b0}};
+            r2_inner_q[15:0] <= r1_pair_window_q[15:0];
+            r2_outer_q       <= {2 * H{1'b0}};
+            r2_outer_q[15:0] <= r1_pair_window_q[31:16];
+        end
         r2_first_outer_q <= first_outer;
         r2_inner_prev_q  <= inner_prev_count;
         r2_inner_cur_q   <= inner_cur_count;
         r2_outer_prev_q  <= outer_prev_count;
         r2_outer_cur_q   <= outer_cur_count;
-        r2_count_q       <= pairs_capped;
+        r2_count_q       <= (r1_kind_q == AHS_TF_KIND_HEADER) ? r1_cand_max_q : pairs_capped;
     end
 
     // ------------------------------------------------------------------------

@@ -64,6 +64,10 @@ module ahs_tf_top #(
     wire [            AHS_TF_CUT_W-1:0] cfg_kappa_max;
     wire [            AHS_TF_CUT_W-1:0] cfg_dz_max;
     wire [           AHS_TF_CAND_W-1:0] cfg_cand_max;
+    wire [            AHS_TF_WIN_W-1:0] cfg_wp_pair;
+    wire [            AHS_TF_WIN_W-1:0] cfg_wz_pair;
+    wire [          AHS_TF_RATIO_W-1:0] cfg_ratio_phi;
+    wire [          AHS_TF_RATIO_W-1:0] cfg_ratio_z;
 
     // geometry table access
     wire                                geo_wr_en;
@@ -123,6 +127,7 @@ module ahs_tf_top #(
     wire                                ev_seed;
     wire                                ev_cand;
     wire [            AHS_TF_CNT_W-1:0] ev_cap_drops;
+    wire [            AHS_TF_CNT_W-1:0] ev_cut_pairs;
 
     // enumerator and store to fit
     wire                                fi_valid;
@@ -380,6 +385,8 @@ module ahs_tf_top #(
         .cfg_wp_out         (cfg_wp_out),
         .cfg_wz_out         (cfg_wz_out),
         .cfg_cand_max       (cfg_cand_max),
+        .cfg_wp_pair        (cfg_wp_pair),
+        .cfg_wz_pair        (cfg_wz_pair),
         .sq_valid           (sq_valid),
         .sq_slot            (sq_slot),
         .sq_prev_slot       (sq_prev_slot),
@@ -428,6 +435,14 @@ module ahs_tf_top #(
         .cfg_charge         (cfg_charge),
         .cfg_kappa_max      (cfg_kappa_max),
         .cfg_dz_max         (cfg_dz_max),
+        .cfg_ratio_phi      (cfg_ratio_phi),
+        .cfg_ratio_z        (cfg_ratio_z),
+        .win_in_phi         (win_in_phi),
+        .win_in_z           (win_in_z),
+        .win_mid_phi        (win_mid_phi),
+        .win_mid_z          (win_mid_z),
+        .win_out_phi        (win_out_phi),
+        .win_out_z          (win_out_z),
         .sr_valid           (sr_valid),
         .sr_kind            (sr_kind),
         .sr_cur_slot        (sr_cur_slot),
@@ -474,6 +489,7 @@ module ahs_tf_top #(
         .fi_step            (fi_step),
         .ev_cand            (ev_cand),
         .ev_cap_drops       (ev_cap_drops),
+        .ev_cut_pairs       (ev_cut_pairs),
         .enum_idle          (enum_idle)
     );
     // CORE-END
@@ -561,6 +577,10 @@ module ahs_tf_top #(
         .cfg_kappa_max   (cfg_kappa_max),
         .cfg_dz_max      (cfg_dz_max),
         .cfg_cand_max    (cfg_cand_max),
+        .cfg_wp_pair     (cfg_wp_pair),
+        .cfg_wz_pair     (cfg_wz_pair),
+        .cfg_ratio_phi   (cfg_ratio_phi),
+        .cfg_ratio_z     (cfg_ratio_z),
         .geo_wr_en       (geo_wr_en),
         .geo_wr_link     (geo_wr_link),
         .geo_wr_index    (geo_wr_index),
@@ -583,6 +603,7 @@ module ahs_tf_top #(
         .ev_seed         (ev_seed),
         .ev_cand         (ev_cand),
         .ev_cap_drops    (ev_cap_drops),
+        .ev_cut_pairs    (ev_cut_pairs),
         .ev_reject       (ev_reject),
         .ev_track        (ev_track)
     );

@@ -98,6 +98,8 @@ localparam       AHS_TF_WT_W       = 2;
 localparam       AHS_TF_WIN_W      = 16;
 localparam       AHS_TF_CUT_W      = 32;
 localparam       AHS_TF_CAND_W     = 4;
+localparam       AHS_TF_RATIO_W    = 16;
+localparam       AHS_TF_RATIO_FRAC = 12;
 localparam       AHS_TF_CHARGE_W   = 2;
 localparam [1:0] AHS_TF_CHARGE_ANY = 2'd0;
 localparam [1:0] AHS_TF_CHARGE_POS = 2'd1;
@@ -171,8 +173,12 @@ localparam [11:0] AHS_TF_REG_WZ_OUT    = 12'h020;
 localparam [11:0] AHS_TF_REG_KAPPA_MAX = 12'h024;
 localparam [11:0] AHS_TF_REG_DZ_MAX    = 12'h028;
 localparam [11:0] AHS_TF_REG_CAND_MAX  = 12'h02C;
+localparam [11:0] AHS_TF_REG_WP_PAIR   = 12'h030;
+localparam [11:0] AHS_TF_REG_WZ_PAIR   = 12'h034;
+localparam [11:0] AHS_TF_REG_RATIO_PHI = 12'h038;
+localparam [11:0] AHS_TF_REG_RATIO_Z   = 12'h03C;
 localparam [11:0] AHS_TF_REG_COUNTERS  = 12'h040;
-localparam        AHS_TF_COUNTERS      = 20;
+localparam        AHS_TF_COUNTERS      = 21;
 localparam [11:0] AHS_TF_REG_GEOMETRY  = 12'h400;
 
 // STATUS fields
@@ -202,6 +208,7 @@ localparam AHS_TF_CNT_REJ_DZ     = 16;
 localparam AHS_TF_CNT_REJ_CHARGE = 17;
 localparam AHS_TF_CNT_TRACKS     = 18;
 localparam AHS_TF_CNT_TAKEN      = 19;
+localparam AHS_TF_CNT_CUT        = 20;
 
 // reset values
 localparam [1:0]  AHS_TF_WT_RESET        = 2'd2;
@@ -212,3 +219,13 @@ localparam [15:0] AHS_TF_WZ_OUT_RESET    = 16'd4096;
 localparam [31:0] AHS_TF_KAPPA_MAX_RESET = 32'h000D0000;
 localparam [31:0] AHS_TF_DZ_MAX_RESET    = 32'h00008000;
 localparam [3:0]  AHS_TF_CAND_MAX_RESET  = 4'd15;
+localparam [15:0] AHS_TF_WP_PAIR_RESET   = 16'd1536;
+localparam [15:0] AHS_TF_WZ_PAIR_RESET   = 16'd768;
+localparam [15:0] AHS_TF_RATIO_RESET     = 16'd0;
+
+// ---------------------------------------------------------------------------
+// Pair enumerator
+// ---------------------------------------------------------------------------
+// clocks from the take of a record to the issue of its first item
+localparam AHS_TF_NARROW_DEPTH = 9;
+localparam AHS_TF_GROUP_DEPTH  = 16;

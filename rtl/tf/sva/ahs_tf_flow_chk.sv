@@ -5,8 +5,9 @@
 // enumerator, the fit and the output unit are reached from the top.
 /* verilator lint_off SYNCASYNCNET */
 module ahs_tf_flow_chk #(
-    parameter H         = 32,
-    parameter OUT_DEPTH = 64
+    parameter H            = 32,
+    parameter OUT_DEPTH    = 64,
+    parameter NARROW_DEPTH = 9
 ) (
     input wire                       clk,
     input wire                       rst_n,
@@ -15,7 +16,6 @@ module ahs_tf_flow_chk #(
     input wire                       fire_header,
     input wire                       fire_trailer,
     input wire [               29:0] header_seq,
-    input wire                       record_waiting,
     input wire                       e1_valid,
     input wire                       fi_valid,
     input wire [               23:1] fit_stages,
@@ -29,10 +29,13 @@ module ahs_tf_flow_chk #(
     input wire                       beat_header,
     input wire                       beat_trailer,
     input wire                       record_load,
-    input wire                       record_track,
+    input wire [                1:0] record_kind,
+    input wire [            2*H-1:0] record_inner,
     input wire [                3:0] record_count,
-    input wire                       fire_pair,
-    input wire                       record_end,
+    input wire                       group_push,
+    input wire                       group_last,
+    input wire                       group_end,
+    input wire                       issue_stall,
     input wire [               11:0] slot_states,
     input wire [                3:0] slot_release,
     input wire [                3:0] slot_adjacent,
@@ -55,8 +58,8 @@ module ahs_tf_flow_chk #(
     // ------------------------------------------------------------------------
     // Items between issue and credit return
     // ------------------------------------------------------------------------
-    logic [7:0] in_flight;
-    integer     stage;
+    logic   [7:0] in_flight;
+    integer       stage;
 
     always_comb begin
         in_flight = 8'(e1_valid) + 8'(fi_valid) + 8'(fo_valid) + 8'(fit_credit) + 8'(fifo_level)
@@ -69,20 +72,18 @@ module ahs_tf_flow_chk #(
     // ------------------------------------------------------------------------
     // Step numbers of the headers issued, and trailers in flight
     // ------------------------------------------------------------------------
-    logic [29:0] header_queue [$];
-    logic [31:0] trailer_queue[$];
+    logic [29:0] header_queue                               [$];
+    logic [31:0] trailer_queue                              [$];
     logic [31:0] ready_clocks;
-    logic [ 4:0] record_fires;
     logic        order_ok;
 
-    wire beat_fire = m_axis_tvalid && m_axis_tready;
+    wire         beat_fire = m_axis_tvalid && m_axis_tready;
 
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             header_queue.delete();
             trailer_queue.delete();
             ready_clocks <= '0;
-            record_fires <= '0;
             order_ok     <= 1'b1;
         end else begin
             if (m_axis_tready) begin
@@ -105,33 +106,117 @@ module ahs_tf_flow_chk #(
             if (beat_fire && beat_trailer && (trailer_queue.size() != 0)) begin
                 void'(trailer_queue.pop_front());
             end
-            if (!record_waiting) begin
-                record_fires <= '0;
-            end else if (fire) begin
-                record_fires <= record_fires + 5'd1;
-            end
         end
     end
 
     wire trailer_late = (trailer_queue.size() != 0) && (ready_clocks - trailer_queue[0] > LIMIT);
 
     // ------------------------------------------------------------------------
-    // Pairs of a seed record, and slots waiting with an adjacent successor
+    // Time of each record in the enumerator, and slots waiting
     // ------------------------------------------------------------------------
-    logic [3:0] record_count_q;
-    logic [3:0] record_pairs_q;
-    logic [3:0] waiting_prev;
-    integer     slot;
+    // A record is finished once its last item has left the narrowing and
+    // every group of it that was kept has issued. Its bound counts from the
+    // later of its take and the end of the record before it, plus every clock
+    // in which an item waited for a credit.
+    typedef struct {
+        int     id;
+        longint take;
+        longint take_stalls;
+        int     inner;
+        int     cand_max;
+        bit     track;
+        bit     narrowed;
+        int     groups;
+    } record_t;
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    record_t       record_queue    [$];
+    int            group_queue     [$];
+    longint        clock_count;
+    longint        stall_count;
+    longint        last_end;
+    longint        last_end_stalls;
+    int            take_id;
+    int            narrow_id;
+    int            step_cand_max;
+    bit            bound_ok;
+    logic    [3:0] waiting_prev;
+    integer        slot;
+
+    always @(posedge clk or negedge rst_n) begin
+        record_t record;
+        longint  start;
+        longint  start_stalls;
+        longint  limit;
+
         if (!rst_n) begin
-            record_count_q <= '0;
-            record_pairs_q <= '0;
-        end else if (record_load) begin
-            record_count_q <= record_track ? record_count : 4'd0;
-            record_pairs_q <= '0;
-        end else if (fire_pair) begin
-            record_pairs_q <= record_pairs_q + 4'd1;
+            record_queue.delete();
+            group_queue.delete();
+            clock_count     = 0;
+            stall_count     = 0;
+            last_end        = 0;
+            last_end_stalls = 0;
+            take_id         = 0;
+            narrow_id       = 0;
+            step_cand_max   = 15;
+            bound_ok        = 1'b1;
+        end else begin
+            bound_ok = 1'b1;
+
+            if (record_load) begin
+                record.id          = take_id;
+                record.take        = clock_count;
+                record.take_stalls = stall_count;
+                record.inner       = $countones(record_inner);
+                record.cand_max    = (record_kind == 2'd1) ? int'(record_count) : step_cand_max;
+                record.track       = (record_kind == 2'd0);
+                record.narrowed    = 1'b0;
+                record.groups      = 0;
+                record_queue.push_back(record);
+                take_id = take_id + 1;
+                if (record_kind == 2'd1) begin
+                    step_cand_max = int'(record_count);
+                end
+            end
+
+            // Groups kept and items leaving the narrowing, in record order
+            foreach (record_queue[k]) begin
+                if (record_queue[k].id == narrow_id) begin
+                    if (group_push) begin
+                        record_queue[k].groups++;
+                    end
+                    if (group_last) begin
+                        record_queue[k].narrowed = 1'b1;
+                    end
+                end
+                if (group_end && (group_queue.size() != 0) && (record_queue[k].id == group_queue[0])) begin
+                    record_queue[k].groups--;
+                end
+            end
+            if (group_end && (group_queue.size() != 0)) begin
+                void'(group_queue.pop_front());
+            end
+            if (group_push) begin
+                group_queue.push_back(narrow_id);
+            end
+            if (group_last) begin
+                narrow_id = narrow_id + 1;
+            end
+
+            // The oldest record ends once both are done
+            while ((record_queue.size() != 0) && record_queue[0].narrowed && (record_queue[0].groups == 0)) begin
+                record = record_queue.pop_front();
+                start = (record.take > last_end) ? record.take : last_end;
+                start_stalls = (record.take > last_end) ? record.take_stalls : last_end_stalls;
+                limit        = record.track ? record.inner + record.cand_max - 1 + NARROW_DEPTH : NARROW_DEPTH;
+                bound_ok     = bound_ok && ((clock_count - start) <= limit + (stall_count - start_stalls));
+                last_end = clock_count;
+                last_end_stalls = stall_count;
+            end
+
+            clock_count = clock_count + 1;
+            if (issue_stall) begin
+                stall_count = stall_count + 1;
+            end
         end
     end
 
@@ -155,10 +240,6 @@ module ahs_tf_flow_chk #(
     a_step_order :
     assert property (@(posedge clk) disable iff (!rst_n) order_ok)
     else $error("packet header out of step order");
-
-    a_record_wait :
-    assert property (@(posedge clk) disable iff (!rst_n) record_fires <= 5'd15)
-    else $error("seed record waited for more than 15 items");
 
     a_trailer_progress :
     assert property (@(posedge clk) disable iff (!rst_n) !trailer_late)
@@ -215,9 +296,12 @@ module ahs_tf_flow_chk #(
         r2_seed && s1_seed_q |-> 16'(r2_count) == ((seed_pairs > 16'(s1_cand_max_q)) ? 16'(s1_cand_max_q) : seed_pairs))
     else $error("seed candidates differ from the smaller of its pairs and CAND_MAX");
 
-    a_record_pairs :
-    assert property (@(posedge clk) disable iff (!rst_n) record_end |-> record_pairs_q + 4'd1 == record_count_q)
-    else $error("seed record issued a number of pairs other than its candidate count");
+    a_record_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) bound_ok)
+    else
+        $error(
+            "record not finished within matching inner hits, CAND_MAX - 1 and the narrowing depth"
+        );
 
     a_waiting_prev_kept :
     assert property (@(posedge clk) disable iff (!rst_n) (slot_release & waiting_prev) == 4'd0)
@@ -226,46 +310,58 @@ module ahs_tf_flow_chk #(
 endmodule
 
 bind ahs_tf_top ahs_tf_flow_chk #(
-    .H        (H),
-    .OUT_DEPTH(OUT_DEPTH)
+    .H           (H),
+    .OUT_DEPTH   (OUT_DEPTH),
+    .NARROW_DEPTH(AHS_TF_NARROW_DEPTH)
 ) u_flow_chk (
-    .clk           (clk),
-    .rst_n         (u_pair_enum.rst_n),
-    .credit        (u_pair_enum.credit_q),
-    .fire          (u_pair_enum.fire),
-    .fire_header   (u_pair_enum.fire_header),
-    .fire_trailer  (u_pair_enum.sd_valid),
-    .header_seq    (u_pair_enum.rec_seq),
-    .record_waiting(u_pair_enum.sr_valid && !u_pair_enum.sr_pop),
-    .e1_valid      (u_pair_enum.e1_valid_q),
-    .fi_valid      (u_pair_enum.fi_valid),
-    .fit_stages    (u_fit.stage_valid),
-    .fo_valid      (u_fit.fo_valid),
-    .fit_credit    (u_fit.fit_credit),
-    .fifo_level    (u_track_out.fifo_level),
-    .out_credit    (u_track_out.out_credit),
-    .m_axis_tvalid (m_axis_tvalid),
-    .m_axis_tready (m_axis_tready),
-    .beat_seq      (m_axis_tdata[125:96]),
-    .beat_header   (m_axis_tuser == 2'd1),
-    .beat_trailer  (m_axis_tuser == 2'd2),
-    .record_load   (u_pair_enum.load),
-    .record_track  (u_pair_enum.sr_kind == 2'd0),
-    .record_count  (u_pair_enum.sr_count),
-    .fire_pair     (u_pair_enum.fire_pair),
-    .record_end    (u_pair_enum.fire_pair && u_pair_enum.last_item),
-    .slot_states   ({u_hit_store.state_q[3], u_hit_store.state_q[2], u_hit_store.state_q[1], u_hit_store.state_q[0]}),
-    .slot_release  (u_hit_store.slot_release),
-    .slot_adjacent (u_hit_store.adjacent_q),
-    .slot_prev     ({u_hit_store.prev_slot_q[3], u_hit_store.prev_slot_q[2], u_hit_store.prev_slot_q[1],
-                     u_hit_store.prev_slot_q[0]}),
-    .r1_seed       (u_seed_scan.r1_valid_q && (u_seed_scan.r1_kind_q == 2'd0)),
-    .r1_seed_prev  (u_seed_scan.r1_seed_prev_q),
-    .r1_cand_max   (u_seed_scan.r1_cand_max_q),
-    .r1_inner      (u_seed_scan.r1_inner_q),
-    .r1_outer      (u_seed_scan.r1_outer_q),
-    .r2_seed       (u_seed_scan.r2_valid_q && (u_seed_scan.r2_kind_q == 2'd0)),
-    .r2_inner      (u_seed_scan.r2_inner_q),
-    .r2_outer      (u_seed_scan.r2_outer_q),
-    .r2_count      (u_seed_scan.r2_count_q)
+    .clk(clk),
+    .rst_n(u_pair_enum.rst_n),
+    .credit(u_pair_enum.credit_q),
+    .fire(u_pair_enum.fire),
+    .fire_header(u_pair_enum.fire_header),
+    .fire_trailer(u_pair_enum.sd_valid),
+    .header_seq(u_pair_enum.rec_seq),
+    .e1_valid(u_pair_enum.e1_valid_q),
+    .fi_valid(u_pair_enum.fi_valid),
+    .fit_stages(u_fit.stage_valid),
+    .fo_valid(u_fit.fo_valid),
+    .fit_credit(u_fit.fit_credit),
+    .fifo_level(u_track_out.fifo_level),
+    .out_credit(u_track_out.out_credit),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .beat_seq(m_axis_tdata[125:96]),
+    .beat_header(m_axis_tuser == 2'd1),
+    .beat_trailer(m_axis_tuser == 2'd2),
+    .record_load(u_pair_enum.u_narrow.load),
+    .record_kind(u_pair_enum.sr_kind),
+    .record_inner(u_pair_enum.sr_inner),
+    .record_count(u_pair_enum.sr_count),
+    .group_push(u_pair_enum.u_narrow.push),
+    .group_last(u_pair_enum.u_narrow.out_valid && u_pair_enum.u_narrow.out_last),
+    .group_end(u_pair_enum.fire && u_pair_enum.last_item),
+    .issue_stall(u_pair_enum.cur_valid_q && (u_pair_enum.credit_q == '0)),
+    .slot_states({
+        u_hit_store.state_q[3],
+        u_hit_store.state_q[2],
+        u_hit_store.state_q[1],
+        u_hit_store.state_q[0]
+    }),
+    .slot_release(u_hit_store.slot_release),
+    .slot_adjacent(u_hit_store.adjacent_q),
+    .slot_prev({
+        u_hit_store.prev_slot_q[3],
+        u_hit_store.prev_slot_q[2],
+        u_hit_store.prev_slot_q[1],
+        u_hit_store.prev_slot_q[0]
+    }),
+    .r1_seed(u_seed_scan.r1_valid_q && (u_seed_scan.r1_kind_q == 2'd0)),
+    .r1_seed_prev(u_seed_scan.r1_seed_prev_q),
+    .r1_cand_max(u_seed_scan.r1_cand_max_q),
+    .r1_inner(u_seed_scan.r1_inner_q),
+    .r1_outer(u_seed_scan.r1_outer_q),
+    .r2_seed(u_seed_scan.r2_valid_q && (u_seed_scan.r2_kind_q == 2'd0)),
+    .r2_inner(u_seed_scan.r2_inner_q),
+    .r2_outer(u_seed_scan.r2_outer_q),
+    .r2_count(u_seed_scan.r2_count_q)
 );

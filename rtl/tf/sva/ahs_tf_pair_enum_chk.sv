@@ -23,13 +23,20 @@ module ahs_tf_pair_enum_chk #(
     input wire                       load,
     input wire [$clog2(OUT_DEPTH):0] credit,
     input wire                       seed_prev,
-    input wire                       inner_found,
+    input wire [      $clog2(H)-1:0] seed_index,
     input wire                       outer_found,
     input wire [        $clog2(H):0] inner_number,
     input wire [        $clog2(H):0] outer_number,
     input wire                       e1_valid,
     input wire [                1:0] cur_kind,
-    input wire [                1:0] cur_slot
+    input wire [                1:0] cur_slot,
+    input wire                       cur_valid,
+    input wire                       issue_load,
+    input wire [                1:0] head_kind,
+    input wire                       head_seed_prev,
+    input wire [      $clog2(H)-1:0] head_seed_index,
+    input wire [                3:0] head_left,
+    input wire [            2*H-1:0] head_vector
 );
 
     // verilog_format: off
@@ -70,22 +77,24 @@ module ahs_tf_pair_enum_chk #(
     assign checking = armed_q && active_q;
 
     // Items seen by the fit, the slot of the open step and the last pair of
-    // the current seed
-    reg                   in_step_q;
-    reg                   issue_in_step_q;
-    reg  [           1:0] issue_slot_q;
-    reg                   pair_seen_q;
-    reg  [2*NUMBER_W-1:0] last_pair_q;
+    // the seed at the issue stage
+    reg in_step_q;
+    reg issue_in_step_q;
+    reg [1:0] issue_slot_q;
+    reg pair_seen_q;
+    reg [2*NUMBER_W-1:0] last_pair_q;
 
     wire [2*NUMBER_W-1:0] pair = {inner_number, outer_number};
+    wire same_seed = cur_valid && (cur_kind == KIND_TRACK) && (head_kind == KIND_TRACK)
+        && (head_seed_prev == seed_prev) && (head_seed_index == seed_index);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            in_step_q    <= 1'b0;
+            in_step_q       <= 1'b0;
             issue_in_step_q <= 1'b0;
             issue_slot_q    <= 2'd0;
-            pair_seen_q  <= 1'b0;
-            last_pair_q  <= {2 * NUMBER_W{1'b0}};
+            pair_seen_q     <= 1'b0;
+            last_pair_q     <= {2 * NUMBER_W{1'b0}};
         end else begin
             if (fi_valid && (fi_kind == KIND_HEADER)) begin
                 in_step_q <= 1'b1;
@@ -100,11 +109,12 @@ module ahs_tf_pair_enum_chk #(
                 issue_in_step_q <= 1'b0;
             end
 
-            if (load) begin
-                pair_seen_q <= 1'b0;
-            end else if (fire_pair) begin
+            if (fire_pair) begin
                 pair_seen_q <= 1'b1;
                 last_pair_q <= pair;
+            end
+            if (issue_load && !same_seed) begin
+                pair_seen_q <= 1'b0;
             end
         end
     end
@@ -151,11 +161,17 @@ module ahs_tf_pair_enum_chk #(
     assert property (@(posedge clk) disable iff (!checking) sr_pop == load);
 
     // ------------------------------------------------------------------------
+    // Groups from the narrowing
+    // ------------------------------------------------------------------------
+    a_group_has_pair :
+    assert property (@(posedge clk) disable iff (!checking)
+        issue_load && head_kind == KIND_TRACK |-> head_left != 4'd0 && head_vector != {2 * H{1'b0}});
+
+    // ------------------------------------------------------------------------
     // Pairs
     // ------------------------------------------------------------------------
     a_pair_exists :
-    assert property (@(posedge clk) disable iff (!checking)
-        fire_pair |-> inner_found && outer_found);
+    assert property (@(posedge clk) disable iff (!checking) fire_pair |-> outer_found);
 
     a_pair_order :
     assert property (@(posedge clk) disable iff (!checking) fire_pair && pair_seen_q |-> pair > last_pair_q);
@@ -169,7 +185,8 @@ module ahs_tf_pair_enum_chk #(
     assert property (@(posedge clk) disable iff (!checking) fi_valid && fi_kind == KIND_TRACK |-> fi_prev != 3'b111);
 
     a_idle_quiet :
-    assert property (@(posedge clk) disable iff (!checking) enum_idle |-> !fire && !e1_valid && !fi_valid);
+    assert property (@(posedge clk) disable iff (!checking)
+        enum_idle |-> !fire && !e1_valid && !fi_valid && !cur_valid);
 
 endmodule
 
@@ -177,29 +194,36 @@ bind ahs_tf_pair_enum ahs_tf_pair_enum_chk #(
     .H        (H),
     .OUT_DEPTH(OUT_DEPTH)
 ) u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .sr_valid    (sr_valid),
-    .sr_kind     (sr_kind),
-    .sr_pop      (sr_pop),
-    .fit_credit  (fit_credit),
-    .out_credit  (out_credit),
-    .sd_valid    (sd_valid),
-    .sd_slot     (sd_slot),
-    .fi_valid    (fi_valid),
-    .fi_kind     (fi_kind),
-    .fi_prev     (fi_prev),
-    .enum_idle   (enum_idle),
-    .fire        (fire),
-    .fire_pair   (fire_pair),
-    .load        (load),
-    .credit      (credit_q),
-    .seed_prev   (seed_prev_q),
-    .inner_found (|inner_bit),
-    .outer_found (|outer_bit),
-    .inner_number(inner_number),
-    .outer_number(outer_number),
-    .e1_valid    (e1_valid_q),
-    .cur_kind    (cur_kind_q),
-    .cur_slot    (cur_slot_q)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .sr_valid       (sr_valid),
+    .sr_kind        (sr_kind),
+    .sr_pop         (sr_pop),
+    .fit_credit     (fit_credit),
+    .out_credit     (out_credit),
+    .sd_valid       (sd_valid),
+    .sd_slot        (sd_slot),
+    .fi_valid       (fi_valid),
+    .fi_kind        (fi_kind),
+    .fi_prev        (fi_prev),
+    .enum_idle      (enum_idle),
+    .fire           (fire),
+    .fire_pair      (fire_pair),
+    .load           (u_narrow.load),
+    .credit         (credit_q),
+    .seed_prev      (seed_prev_q),
+    .seed_index     (seed_index_q),
+    .outer_found    (|outer_bit),
+    .inner_number   (inner_number_q),
+    .outer_number   (outer_number),
+    .e1_valid       (e1_valid_q),
+    .cur_kind       (cur_kind_q),
+    .cur_slot       (cur_slot_q),
+    .cur_valid      (cur_valid_q),
+    .issue_load     (issue_load),
+    .head_kind      (head_kind),
+    .head_seed_prev (head_seed_prev),
+    .head_seed_index(head_seed_index),
+    .head_left      (head_left),
+    .head_vector    (head_vector)
 );

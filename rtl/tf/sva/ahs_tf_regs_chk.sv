@@ -5,30 +5,34 @@
 // asynchronously; both uses are intended.
 /* verilator lint_off SYNCASYNCNET */
 module ahs_tf_regs_chk #(
-    parameter LINKS = 12
+    parameter LINKS    = 12,
+    parameter COUNTERS = 21
 ) (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         apb_psel,
-    input wire         apb_penable,
-    input wire         apb_pwrite,
-    input wire [ 11:2] apb_paddr,
-    input wire         apb_pready,
-    input wire         apb_pslverr,
-    input wire [ 31:0] apb_prdata,
-    input wire         cfg_enable,
-    input wire [  1:0] cfg_wt,
-    input wire [  3:0] cfg_cand_max,
-    input wire         geo_wr_en,
-    input wire         status_idle,
-    input wire [ 19:0] clear_q,
-    input wire [639:0] count_q
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   apb_psel,
+    input wire                   apb_penable,
+    input wire                   apb_pwrite,
+    input wire [           11:2] apb_paddr,
+    input wire                   apb_pready,
+    input wire                   apb_pslverr,
+    input wire [           31:0] apb_prdata,
+    input wire                   cfg_enable,
+    input wire [            1:0] cfg_wt,
+    input wire [            3:0] cfg_cand_max,
+    input wire [           15:0] cfg_ratio_phi,
+    input wire [           15:0] cfg_ratio_z,
+    input wire                   geo_wr_en,
+    input wire                   status_idle,
+    input wire [   COUNTERS-1:0] clear_q,
+    input wire [COUNTERS*32-1:0] count_q
 );
 
     wire setup_phase = rst_n && apb_psel && !apb_penable;
     wire access_phase = apb_psel && apb_penable;
     wire geometry_addr = (apb_paddr[11:9] == 3'b010);
     wire geometry_mapped = geometry_addr && (apb_paddr[8:5] < LINKS);
+    wire ratio_addr = (apb_paddr[11:3] == 9'h007);
 
     // ------------------------------------------------------------------------
     // APB responses
@@ -86,6 +90,24 @@ module ahs_tf_regs_chk #(
             apb_pslverr && !geo_wr_en)
     else $error("geometry write while busy not refused");
 
+    // The ratios follow the write rule of the geometry
+    a_ratio_write_refused :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        setup_phase && apb_pwrite && ratio_addr && !status_idle ##1 access_phase |-> apb_pslverr)
+    else $error("ratio write while busy not refused");
+
+    a_ratio_write_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && ((cfg_ratio_phi != $past(
+        cfg_ratio_phi
+    )) || (cfg_ratio_z != $past(
+        cfg_ratio_z
+    ))) |-> $past(
+        status_idle, 2
+    ) && !cfg_enable)
+    else $error("ratio changed while the block is not idle");
+
     // ------------------------------------------------------------------------
     // Settings and counters
     // ------------------------------------------------------------------------
@@ -99,7 +121,7 @@ module ahs_tf_regs_chk #(
 
     genvar counter;
     generate
-        for (counter = 0; counter < 20; counter = counter + 1) begin : g_counter
+        for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
             a_counter_monotonic :
             assert property (@(posedge clk) disable iff (!rst_n) !$past(
                 clear_q[counter]
@@ -115,22 +137,25 @@ module ahs_tf_regs_chk #(
 endmodule
 
 bind ahs_tf_regs ahs_tf_regs_chk #(
-    .LINKS(LINKS)
+    .LINKS   (LINKS),
+    .COUNTERS(COUNTERS)
 ) u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .apb_psel    (apb_psel),
-    .apb_penable (apb_penable),
-    .apb_pwrite  (apb_pwrite),
-    .apb_paddr   (apb_paddr[11:2]),
-    .apb_pready  (apb_pready),
-    .apb_pslverr (apb_pslverr),
-    .apb_prdata  (apb_prdata),
-    .cfg_enable  (cfg_enable),
-    .cfg_wt      (cfg_wt),
-    .cfg_cand_max(cfg_cand_max),
-    .geo_wr_en   (geo_wr_en),
-    .status_idle (status_idle),
-    .clear_q     (clear_q),
-    .count_q     (count_q)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .apb_psel     (apb_psel),
+    .apb_penable  (apb_penable),
+    .apb_pwrite   (apb_pwrite),
+    .apb_paddr    (apb_paddr[11:2]),
+    .apb_pready   (apb_pready),
+    .apb_pslverr  (apb_pslverr),
+    .apb_prdata   (apb_prdata),
+    .cfg_enable   (cfg_enable),
+    .cfg_wt       (cfg_wt),
+    .cfg_cand_max (cfg_cand_max),
+    .cfg_ratio_phi(cfg_ratio_phi),
+    .cfg_ratio_z  (cfg_ratio_z),
+    .geo_wr_en    (geo_wr_en),
+    .status_idle  (status_idle),
+    .clear_q      (clear_q),
+    .count_q      (count_q)
 );

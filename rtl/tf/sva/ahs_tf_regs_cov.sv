@@ -1,5 +1,5 @@
 // ============================================================================
-// ahs_tf_regs_cov.sv : counter saturation cover point
+// ahs_tf_regs_cov.sv : counter saturation and ratio write cover points
 // ============================================================================
 module ahs_tf_regs_cov #(
     parameter COUNTERS = 20,
@@ -10,7 +10,8 @@ module ahs_tf_regs_cov #(
     input wire                      rst_n,
     input wire [COUNTERS*REG_W-1:0] count,
     input wire [COUNTERS*INC_W-1:0] increment,
-    input wire [      COUNTERS-1:0] clear
+    input wire [      COUNTERS-1:0] clear,
+    input wire                      ratio_refused
 );
 
     logic   saturating;
@@ -30,6 +31,10 @@ module ahs_tf_regs_cov #(
     // verilog_format: off
     c_counter_saturate :
     cover property (@(posedge clk) disable iff (!rst_n) saturating);
+
+    // A ratio write answered PSLVERR while the block is enabled
+    c_ratio_write_refused :
+    cover property (@(posedge clk) disable iff (!rst_n) ratio_refused);
     // verilog_format: on
 
 endmodule
@@ -39,9 +44,11 @@ bind ahs_tf_regs ahs_tf_regs_cov #(
     .REG_W   (REG_W),
     .INC_W   (INC_W)
 ) u_cov (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .count    (count_q),
+    .clk(clk),
+    .rst_n(rst_n),
+    .count(count_q),
     .increment(increment_q),
-    .clear    (clear_q)
+    .clear(clear_q),
+    .ratio_refused(apb_psel && apb_penable && apb_pwrite && apb_pready && apb_pslverr && enable_q
+                   && (apb_paddr[11:3] == AHS_TF_REG_RATIO_PHI[11:3]))
 );
