@@ -378,9 +378,10 @@ let n be the number of matching inner hits of the seed. When the enumerator
 holds a credit (section 6.5) in every clock from t on, the seed's last
 candidate issues, and its last inner hit has been narrowed, no later than
 clock t + n + CAND_MAX - 1 + D, where D = 9 is the depth of the narrowing
-pipeline. A header or trailer marker taken in clock t under the same
-conditions issues in clock t + D. A seed all of whose pairs are removed by
-the cut issues nothing but is held to the same bound.
+pipeline. A header or trailer marker under the same conditions issues no
+later than clock t + D, and in that clock when the enumerator held nothing
+else when it took the marker. A seed all of whose pairs are removed by the
+cut issues nothing but is held to the same bound.
 
 6.5 Output credits
 ------------------
