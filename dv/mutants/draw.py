@@ -4,8 +4,8 @@
 # ============================================================================
 """Draws 15 control and 15 data lines of a block's RTL with shuf and gives
 each the first fault of a fixed operator list that applies. The sorter's rows
-were drawn first; `draw.py tf` adds the track finder's rows once. Later draws
-only add rows. The faults are deliberate test bugs, applied to copies only."""
+were drawn first; `draw.py tf` adds the track finder's rows once and
+`draw.py cdb` the hit buffer's. Later draws only add rows. The faults are deliberate test bugs, applied to copies only."""
 import pathlib
 import re
 import subprocess
@@ -41,6 +41,13 @@ TF_TESTS = {
     "ahs_tf_fit.v": "tf:smoke", "ahs_tf_rsqrt.v": "tf:smoke", "ahs_tf_recip.v": "tf:smoke",
     "ahs_tf_mul.v": "tf:smoke", "ahs_tf_add.v": "tf:smoke", "ahs_tf_delay.v": "tf:smoke",
     "ahs_tf_track_out.v": "tf:backpressure", "ahs_tf_regs.v": "tf:regs",
+}
+# the hit buffer's files and their tests
+CDB_TESTS = {
+    "ahs_cdb_timebase.v": "cdb:ts_reset", "ahs_cdb_eoc_read.v": "cdb:pair_enable",
+    "ahs_cdb_trigger.v": "cdb:triggered", "ahs_cdb_buffer.v": "cdb:expiry",
+    "ahs_cdb_rf_ram.v": "cdb:triggerless", "ahs_cdb_framer.v": "cdb:keepalive",
+    "ahs_cdb_regs.v": "cdb:regs", "ahs_cdb_top.v": "cdb:smoke",
 }
 
 SKIP = re.compile(r"^\s*(//|`|input|output|inout|wire|reg|integer|genvar|localparam|"
@@ -79,8 +86,12 @@ def main():
         folder, tests, word, prefix = ROOT / "rtl" / "tf", TF_TESTS, "axbridge-tf", "tf/"
         if not TABLE.exists() or "\ttf/" in TABLE.read_text():
             sys.exit("the track finder rows are drawn once, after the sorter's")
+    elif block == "cdb":
+        folder, tests, word, prefix = ROOT / "rtl" / "cdb", CDB_TESTS, "axbridge-cdb", "cdb/"
+        if not TABLE.exists() or "\tcdb/" in TABLE.read_text():
+            sys.exit("the hit buffer rows are drawn once, after the sorter's")
     else:
-        sys.exit("usage: draw.py [sorter|tf]")
+        sys.exit("usage: draw.py [sorter|tf|cdb]")
     candidates = {"control": [], "data": []}
     for path in sorted(folder.glob("ahs_*.v")):
         if path.name not in tests:
