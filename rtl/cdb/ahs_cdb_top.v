@@ -96,7 +96,7 @@ module ahs_cdb_top #(
     wire             ev_late;
     wire             ev_overflow;
     wire             ev_discard;
-    wire             ev_expired;
+    wire [      1:0] ev_expired;
     wire             ev_flush;
     wire [     12:0] flush_count;
     wire             ev_out_flush;

@@ -17,7 +17,7 @@ module ahs_cdb_flow_chk (
     input wire        ev_late,
     input wire        ev_overflow,
     input wire        ev_discard,
-    input wire        ev_expired,
+    input wire [ 1:0] ev_expired,
     input wire        ev_flush,
     input wire [12:0] flush_count,
     input wire        ev_out_flush,

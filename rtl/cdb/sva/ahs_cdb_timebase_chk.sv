@@ -29,7 +29,8 @@ module ahs_cdb_timebase_chk (
     else $error("tick did not advance by one");
 
     a_tick_restart :
-    assert property (@(posedge clk) disable iff (!rst_n) ts_reset |=> (tick == 11'd0) && ts_reset_event)
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && ts_reset |=> (tick == 11'd0) &&
+        ts_reset_event)
     else $error("TS_RESET did not restart the tick");
 
     a_epoch_toggle :
