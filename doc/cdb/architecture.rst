@@ -101,8 +101,11 @@ the clear wins over the write of that clock.
 
 The FIFO rows are held in DEPTH / 128 fakeregfile_128x64 macros, each with
 one read and one write port on the block clock. The wrapper
-(ahs_cdb_rf_ram) takes the bank from the upper address bits and selects
-the read data by the bank of the previous read. A row holds one hit and its
+(ahs_cdb_rf_ram) places even rows in one half of the macros and odd rows in
+the other by address bit 0, so two consecutive rows can be read in one
+clock, one from each half. The other address bits select the macro and the
+row in it, and each read port selects its data by the macro of its
+previous read. A row holds one hit and its
 timing fields, as below.
 
 ====== ============ ===================================================
@@ -124,21 +127,23 @@ DEPTH   Macros  Bits
 ======= ======= ======================
 
 A hit with its 17-bit birth time does not fit twice in a 64-bit row, so one
-row holds one hit, and the write and the read port each move one hit per
-clock.
+row holds one hit. One hit is written per clock, and up to two are read.
 
 5.2 Read-ahead and decision
 ---------------------------
 
-A write pointer, a fetch pointer and the level are kept in flops. The head
-register and one stage register hold the rows fetched from the RAM, and a
-fetch is issued only when a register is sure to take its row, because the
-macro shows a row for one clock only. With one fetch in flight this keeps
-one decision per clock, and a hit written in clock w reaches the head in
-clock w + 3 at the earliest.
+A write pointer, a fetch pointer and the level are kept in flops. Up to two
+rows per clock are fetched into a queue of four slots, and rows are fetched
+only while a slot is sure to take them, because the macro shows a row for
+one clock only. Slot 0 is the head and slot 1 the next hit, and a hit
+written in clock w reaches slot 0 or 1 in clock w + 3 at the earliest.
 
 The decision in each clock uses the head's age, now - birth, compared with
 AGE_LIMIT and DECIDE_AGE, and the ring bit of the head's timestamp. The
+next hit needs only its age, so it leaves with the head when it has
+expired. Expired hits then drain at two per clock against one write per
+clock, which keeps an overloaded buffer from holding a backlog that expires
+at the read rate while the link idles. The
 path from the head register through the ring multiplexer and the room flag
 to the output FIFO write and the pointer update is the longest one in the
 buffer. At a TS_RESET event the write pointer takes the fetch pointer's
@@ -185,8 +190,8 @@ ahs_cdb_eoc_read  Read flags and PAIR_W-bit pair addresses over the read
                   latency, return stage of 33 bits, 49-bit write
                   stage
 ahs_cdb_trigger   2048-bit ring, 31-bit history
-ahs_cdb_buffer    DEPTH x 64 bits in macros, head and stage rows,
-                  three 13-bit pointers and counts
+ahs_cdb_buffer    DEPTH x 64 bits in macros, four-slot row queue,
+                  13-bit pointers and counts
 ahs_cdb_framer    32 x 32-bit output FIFO, 16-bit keepalive count,
                   16-bit CRC
 ahs_cdb_regs      14 counters of 32 bits with 14-bit increment
