@@ -865,9 +865,10 @@ module tb_chain_cdb;
     for (int b = 0; b < BLOCKS; b++) begin
       check(lock[b], $sformatf("link %0d of block %0d not locked at the end", b, b));
       for (int c = 0; c < 16; c++) sort_read(12'(AHS_REG_STAT_BASE + 64 * b + 4 * c), stat[c]);
-      check(stat[1] == 0 && stat[2] == 0 && stat[5] == 0 && stat[6] == 0 && stat[7] == 0 && stat[8] == 0,
-            $sformatf("link %0d: code %0d, crc %0d, jumps %0d, symbols %0d, lock losses %0d, crc frames %0d", b,
-                      stat[1], stat[2], stat[5], stat[6], stat[7], stat[8]));
+      check(stat[1] == 0 && stat[2] == 0 && stat[3] == 0 && stat[4] == 0 && stat[5] == 0 && stat[6] == 0 &&
+            stat[7] == 0 && stat[8] == 0,
+            $sformatf("link %0d: code %0d, crc %0d, sync %0d, fifo overflow %0d, jumps %0d, symbols %0d, lock losses %0d, crc frames %0d",
+                      b, stat[1], stat[2], stat[3], stat[4], stat[5], stat[6], stat[7], stat[8]));
       check(stat[11] == 0, $sformatf("link %0d: %0d hits of the block late at the sorter", b, stat[11]));
       check(longint'(stat[15]) == hits_sent[b], $sformatf("link %0d: %0d hits stored, %0d sent by the block", b,
                                                           stat[15], hits_sent[b]));

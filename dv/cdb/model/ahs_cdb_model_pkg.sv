@@ -1002,7 +1002,6 @@ package ahs_cdb_model_pkg;
         pair_enable[(w - CDB_PAIR_ENABLE) / 4] = v & stored_pairs((w - CDB_PAIR_ENABLE) / 4);
       end else if (w == CDB_COUNTER + 4 * C_PEAK_LEVEL) begin
         peak_write = 1'b1;
-        identity_open = 1'b0;
       end
     endfunction
 
