@@ -197,6 +197,7 @@ module tb_cdb_top;
   } enable_rec_t;
 
   enable_rec_t  enable_hist[$];
+  bit           bus_epoch_of[4096];   // epoch bit on the bus, by clock modulo 4096
   longint       clear_at[$];
   longint       epoch_change[$];
 
@@ -264,6 +265,7 @@ module tb_cdb_top;
     model.ts_bus(clock, ts_gray);
 
     // epoch of the timestamp bus
+    bus_epoch_of[cycle % 4096] = (ts_gray[11] === 1'b1);
     if (!$isunknown(ts_gray)) begin
       if (bus_seen && ts_gray[11] != bus_epoch_bit) begin
         bus_epoch++;
@@ -400,6 +402,9 @@ module tb_cdb_top;
 
   function automatic void take_frame(input tb_frame_t f);
     frames_checked++;
+    check(f.epoch_bit == bus_epoch_of[f.comma_cycle % 4096],
+          $sformatf("frame 0x%02x with its comma in clock %0d carries epoch bit %0d, the bus shows %0d", f.counter,
+                    f.comma_cycle, f.epoch_bit, bus_epoch_of[f.comma_cycle % 4096]));
     if (f.count == set_frame_max) frames_full++;
     model.frame(f.comma_cycle + 1, f.end_cycle + 1, f.counter, f.epoch_bit, f.words);
     foreach (f.words[i]) begin

@@ -326,8 +326,12 @@ endfunction
 function automatic void print_rate(input string what);
   $display("%s: read rate %0d reads in %0d clocks after one with three or more pairs pending (%0.3f)", what,
            rate_reads, rate_clocks, (rate_clocks > 0) ? real'(rate_reads) / real'(rate_clocks) : 1.0);
-  $display("%s: longest wait of a pending pair for its read %0d clocks (pair %0d)", what, pair_wait_max,
-           pair_wait_pair);
+  $display("%s: longest wait of a pending pair for its read %0d clocks (pair %0d), bound %0d", what,
+           pair_wait_max, pair_wait_pair, PAIRS + 2);
+  check(rate_reads == rate_clocks, $sformatf("%s: a read in every clock after one with three or more pairs pending",
+                                             what));
+  check(pair_wait_max <= PAIRS + 2, $sformatf("%s: every pending pair read within PAIRS + 2 clocks (%0d)", what,
+                                              pair_wait_max));
 endfunction
 
 function automatic void print_link(input string what);

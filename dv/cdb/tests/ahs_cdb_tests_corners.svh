@@ -28,8 +28,10 @@ task automatic corner_wrap();
   score_windows(from, cycle, "corner wrap");
 endtask
 
-// A hit whose read lands in the clock its tick's ring bit becomes final, and
-// in the clocks around it
+// A hit whose read lands in the clock its tick's ring bit becomes final
+// (the end of clock h + LATENCY + WINDOW - 1 for a hit of clock h), and in
+// the four clocks on either side. A pair is read in the clock after its
+// flag rises when no other pair is pending.
 task automatic corner_final();
   longint from;
   from = cycle;
@@ -37,9 +39,12 @@ task automatic corner_final();
   set_ctrl(1'b1, 1'b0);
   for (int offset = -4; offset <= 4; offset++) begin
     int id;
-    id = u_matrix.inject(offset + 4, set_latency + set_window - 1 - READ_LATENCY - 1 + offset);
+    id = u_matrix.inject(offset + 4, set_latency + set_window - 2 + offset);
     u_trigger.at(cycle + set_latency + 1 + (offset & 1));
     repeat (200) @(negedge clk);
+    check(hits[id].read_cycle - hits[id].hit_cycle == set_latency + set_window - 1 + offset,
+          $sformatf("corner final: %s read %0d clocks from its ring bit's final clock", hit_text(id),
+                    hits[id].read_cycle - hits[id].hit_cycle - (set_latency + set_window - 1)));
     check(hits[id].sent_count == 1,
           $sformatf("corner final: %s read at age %0d, sent %0d times", hit_text(id),
                     hits[id].return_cycle - hits[id].hit_cycle, hits[id].sent_count));
