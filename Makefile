@@ -216,11 +216,12 @@ TF_BUILDS    := default $(TF_END_BUILDS)
 # Top-level tests of the track finder, run in both simulators
 TF_TESTS     := model smoke regs rate rate_target efficiency efficiency_noise overload format epoch backpressure \
                 enable settings counters reset corners random slots_full slots_discard slots_events slots_disable \
-                slots_reset slots_backpressure slots_runs slots_nonadjacent geometry saturation
+                slots_reset slots_backpressure slots_runs slots_nonadjacent geometry saturation pair_none pair_cap \
+                pair_prev pair_markers pair_credits pair_ratio_write pair_count
 
 # Every test runs again from a random start state of the design in Verilator,
 # and these also in the four-state simulator
-TF_RANDOM_TESTS := smoke rate format epoch reset corners slots_full slots_reset
+TF_RANDOM_TESTS := smoke rate format epoch reset corners slots_full slots_reset pair_none pair_credits
 
 # Tests run at every end build, in both simulators
 TF_END_TESTS := rate corners
@@ -343,6 +344,39 @@ tf-loop: $(TF_SIM)/all.f
 	@mkdir -p $(TF_SIM)/loop
 	@$(call sim_run,$(TF_SIM)/all.f,tb_tf_top,$(SEED),+TEST=rate +SEED=$(SEED) +LOOP_STATS,$(TF_SIM)/loop/rate.log); \
 	  status=$$?; grep -E '^(rate|loop):' $(TF_SIM)/loop/rate.log && exit $$status
+
+# Target figures at seeds 1 to 5 in Verilator, outside CI, one line per seed
+TF_SEEDS      := 1 2 3 4 5
+TF_SEED_TESTS := rate_target efficiency efficiency_noise
+TF_SEED_DIR    = $(TF_SIM)/seeds
+TF_SEED_LOGS   = $(foreach seed,$(TF_SEEDS),$(foreach test,$(TF_SEED_TESTS),$(TF_SEED_DIR)/$(test).$(seed).log))
+tf_figure      = sed -n 's/^$(1)/\1/p' $(2) | head -1
+
+.PHONY: tf-seeds
+$(TF_SEED_DIR)/%.log: $(TF_VERILATED) FORCE
+	@mkdir -p $(@D); test=$(basename $*); seed=$(subst .,,$(suffix $*)); \
+	  $(TF_VERILATED) +TEST=$$test +SEED=$$seed > $@ 2>&1; $(verdict) "$$test seed $$seed" $@ $$? ""
+
+tf-seeds: $(TF_SEED_LOGS)
+	@for seed in $(TF_SEEDS); do \
+	  rate=$(TF_SEED_DIR)/rate_target.$$seed.log; plain=$(TF_SEED_DIR)/efficiency.$$seed.log; \
+	  noise=$(TF_SEED_DIR)/efficiency_noise.$$seed.log; failed=; \
+	  for test in $(TF_SEED_TESTS); do \
+	    grep -q '^PASS' $(TF_SEED_DIR)/$$test.$$seed.log.verdict || failed="$$failed $$test"; \
+	  done; \
+	  echo "seed $$seed: held off $$($(call tf_figure,rate: .*held off \([0-9.]*\) %.*,$$rate)) %," \
+	    "backlog $$($(call tf_figure,rate: backlog \([0-9]*\) clocks.*,$$rate)) clocks," \
+	    "worst latency $$($(call tf_figure,rate: latency .* worst \([0-9]*\) clocks.*,$$rate)) clocks," \
+	    "$$($(call tf_figure,rate: .*clocks.* \([0-9.]*\) candidates per clock,$$rate)) candidates per clock;" \
+	    "found $$($(call tf_figure,efficiency: .* found$(comma) \([0-9.]*\) %.*,$$plain)) %" \
+	    "($$($(call tf_figure,efficiency: \([0-9]* of [0-9]*\) generated.*,$$plain)))," \
+	    "with noise $$($(call tf_figure,efficiency_noise: .* found$(comma) \([0-9.]*\) %.*,$$noise)) %" \
+	    "($$($(call tf_figure,efficiency_noise: \([0-9]* of [0-9]*\) generated.*,$$noise)));" \
+	    "found open, lost at reset $$($(call tf_figure,efficiency: .*values$(comma) \([0-9]*\) found open.*,$$plain))" \
+	    "and $$($(call tf_figure,efficiency_noise: .*values$(comma) \([0-9]*\) found open.*,$$noise)) with noise," \
+	    "lost with the ratios at zero $$($(call tf_figure,efficiency: .*zero$(comma) \([0-9]*\) found open.*,$$plain));" \
+	    "$${failed:+failed:}$${failed:-every check passed}"; \
+	done
 
 # Verilator runs of the track finder, whose data its coverage merges
 TF_COVERAGE_LOGS = $(filter %.verilator.log %.verilator.rand.log,$(TF_TOP_RUNS) $(TF_RANDOM_RUNS)) \

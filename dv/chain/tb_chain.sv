@@ -30,6 +30,8 @@ module tb_chain;
   // Track finder registers
   localparam bit [11:0] TF_CTRL   = 12'h008;
   localparam bit [11:0] TF_STATUS = 12'h00C;
+  localparam bit [11:0] TF_RATIO_PHI = 12'h038;
+  localparam bit [11:0] TF_RATIO_Z   = 12'h03C;
   localparam bit [11:0] TF_COUNT  = 12'h040;
   localparam bit [11:0] TF_GEOM   = 12'h400;
 
@@ -501,6 +503,7 @@ module tb_chain;
     check(!err, $sformatf("finder write 0x%03x answered PSLVERR", addr));
     if (!err && addr >= TF_GEOM && addr < TF_GEOM + 32 * LINKS)
       model.geom_write((addr - TF_GEOM) / 32, (addr % 32) / 4, data, 4'hF);
+    if (!err && (addr == TF_RATIO_PHI || addr == TF_RATIO_Z)) model.ratio_write(addr == TF_RATIO_Z, data, 4'hF);
     if (!err && addr == TF_CTRL) tf_enable = data[0];
   endtask
 
@@ -713,8 +716,9 @@ module tb_chain;
   localparam int MISS_ADJACENT = 2;
   localparam int MISS_STORE    = 3;
   localparam int MISS_CAP      = 4;
-  localparam int MISS_UNKNOWN  = 5;
-  localparam int MISS_KINDS    = 6;
+  localparam int MISS_PAIR_CUT = 5;
+  localparam int MISS_UNKNOWN  = 6;
+  localparam int MISS_KINDS    = 7;
 
   function automatic string miss_name(input int kind);
     case (kind)
@@ -723,6 +727,7 @@ module tb_chain;
       MISS_ADJACENT: return "steps not adjacent";
       MISS_STORE:    return "store drop";
       MISS_CAP:      return "cap drop";
+      MISS_PAIR_CUT: return "removed by the pair cut";
       default:       return "no counted cause";
     endcase
   endfunction
@@ -781,6 +786,11 @@ module tb_chain;
       foreach (outer[o]) begin
         if (!tf_calc::in_window(outer[o], seeds[at[1]], settings.wp_out, settings.wz_out, settings.wt)) continue;
         if (seeds[at[1]].prev && inner[i].prev && outer[o].prev) continue;
+        if (!tf_calc::pair_pass(inner[i], seeds[at[1]], outer[o], s.ratio_phi, s.ratio_z, settings.wp_pair,
+                                settings.wz_pair)) begin
+          if (i == at[0] && o == at[2]) return MISS_PAIR_CUT;
+          continue;
+        end
         if (i == at[0] && o == at[2]) miss_place = miss_pairs;
         miss_pairs++;
       end
@@ -847,7 +857,7 @@ module tb_chain;
                  miss_name(kind), triple, tracks[i].bucket[0], tracks[i].bucket[1], tracks[i].bucket[2],
                  miss_place + 1, miss_pairs);
       end
-      check(kind != MISS_UNKNOWN && (kind != MISS_STEP || finder_resets + sorter_resets > 0),
+      check(kind != MISS_UNKNOWN && kind != MISS_PAIR_CUT && (kind != MISS_STEP || finder_resets + sorter_resets > 0),
             $sformatf("delivered track %s not found, %s", triple, miss_name(kind)));
     end
 
@@ -930,6 +940,8 @@ module tb_chain;
     finder_reset = 1'b0;
     for (int l = 0; l < LINKS; l++)
       for (int w = 0; w < 8; w++) tf_write(TF_GEOM + 12'(32 * l + 4 * w), test_geom_word(l, w));
+    tf_write(TF_RATIO_PHI, TEST_RATIO_PHI);
+    tf_write(TF_RATIO_Z, TEST_RATIO_Z);
     tf_write(TF_CTRL, 32'd1);
     $display("[%0t] finder reset %0d: pin low %0d clocks, %0d packets lost in resets so far", $time, finder_resets,
              clocks, packets_lost);
@@ -956,6 +968,8 @@ module tb_chain;
     // Track finder: test geometry, reset windows and cuts, enabled
     for (int l = 0; l < LINKS; l++)
       for (int w = 0; w < 8; w++) tf_write(TF_GEOM + 12'(32 * l + 4 * w), test_geom_word(l, w));
+    tf_write(TF_RATIO_PHI, TEST_RATIO_PHI);
+    tf_write(TF_RATIO_Z, TEST_RATIO_Z);
     tf_write(TF_CTRL, 32'd1);
 
     // Sorter as in use case 1

@@ -34,7 +34,12 @@ package ahs_tf_model_pkg;
   localparam int C_REJ_CHARGE = 17;
   localparam int C_TRACKS     = 18;
   localparam int C_TAKEN      = 19;
-  localparam int COUNTERS     = 20;
+  localparam int C_CUT        = 20;
+  localparam int COUNTERS     = 21;
+
+  // Test geometry ratios of the pair cut
+  localparam int TEST_RATIO_PHI = 27790;
+  localparam int TEST_RATIO_Z   = 27790;
 
   // Receiver states
   localparam int RX_BETWEEN = 0;
@@ -54,6 +59,8 @@ package ahs_tf_model_pkg;
     longint    dz_max;
     int        cand_max;
     int        charge;
+    int        wp_pair;
+    int        wz_pair;
   } tf_settings_t;
 
   typedef struct {
@@ -84,13 +91,15 @@ package ahs_tf_model_pkg;
     s.dz_max    = 64'h0000_8000;
     s.cand_max  = 15;
     s.charge    = 0;
+    s.wp_pair   = 1536;
+    s.wz_pair   = 768;
     return s;
   endfunction
 
   function automatic string settings_text(input tf_settings_t s);
-    return $sformatf("WT %0d WP_IN %0d WZ_IN %0d WP_OUT %0d WZ_OUT %0d KAPPA_MAX %0d DZ_MAX %0d CAND_MAX %0d CHARGE %0d",
-                     s.wt, s.wp_in, s.wz_in, s.wp_out, s.wz_out, s.kappa_max, s.dz_max, s.cand_max,
-                     s.charge);
+    return $sformatf({"WT %0d WP_IN %0d WZ_IN %0d WP_OUT %0d WZ_OUT %0d KAPPA_MAX %0d DZ_MAX %0d CAND_MAX %0d ",
+                      "CHARGE %0d WP_PAIR %0d WZ_PAIR %0d"}, s.wt, s.wp_in, s.wz_in, s.wp_out, s.wz_out, s.kappa_max,
+                     s.dz_max, s.cand_max, s.charge, s.wp_pair, s.wz_pair);
   endfunction
 
   // One accepted slice with everything the steps need from it
@@ -108,6 +117,8 @@ package ahs_tf_model_pkg;
     tf_hit_t   slot[LAYERS][$];
     tf_hit_t   prev_slot[LAYERS][$];
     bit [31:0] geom[16][8];
+    int        ratio_phi;
+    int        ratio_z;
     longint    hdr_cycle;
     longint    trl_cycle;
   endclass
@@ -125,6 +136,15 @@ package ahs_tf_model_pkg;
     int         cap;
     int         rej[3];
     int         ntracks;
+    int         cut;
+    // cases of the pair cut that the step reached
+    int         pairs;
+    int         narrowed;      // matching inner hits of seeds with a pair
+    int         inner_max;     // most matching inner hits of one seed with a pair
+    int         seeds_all_cut; // seeds with two or more matching inner hits and every pair cut
+    int         cap_mid;       // seeds capped between two candidates of one inner hit
+    int         prev_narrow;   // inner hits of B - 1 under a seed of B - 1 that keep a pair
+    int         prev_masked;   // of those, ones whose B - 1 outer hits would pass the cut
   endclass
 
   // ==========================================================================
@@ -316,6 +336,29 @@ package ahs_tf_model_pkg;
       return abs64(dphi) <= wp && abs64(dz) <= wz && abs64(dt) <= wt;
     endfunction
 
+    // Pair cut of section 6.3: outer hit o against the prediction from seed
+    // m and inner hit i
+    static function bit pair_pass(input tf_hit_t i, input tf_hit_t m, input tf_hit_t o, input int ratio_phi,
+                                     input int ratio_z, input int wp_pair, input int wz_pair);
+      longint a;
+      longint pphi;
+      longint ephi;
+      longint b;
+      longint pz;
+      longint ez;
+      bit     phi_ok;
+      bit     z_ok;
+      a      = wrap_s16(longint'(m.phi) - longint'(i.phi));
+      pphi   = (longint'(m.phi) + asr(a * longint'(ratio_phi), 12)) & 64'hFFFF;
+      ephi   = wrap_s16(longint'(o.phi) - pphi);
+      b      = longint'(m.z) - longint'(i.z);
+      pz     = longint'(m.z) + asr(b * longint'(ratio_z), 12);
+      ez     = longint'(o.z) - pz;
+      phi_ok = (ratio_phi == 0) || (abs64(ephi) <= wp_pair);
+      z_ok   = (ratio_z == 0) || (abs64(ez) <= wz_pair);
+      return phi_ok && z_ok;
+    endfunction
+
     static function bit [255:0] track_beat(input tf_hit_t a, input tf_hit_t b, input tf_hit_t c,
                                               input tf_fit_t f);
       bit [255:0] beat;
@@ -340,6 +383,12 @@ package ahs_tf_model_pkg;
       int         im[$];
       int         om[$];
       int         issued;
+      int         seed_pairs;
+      int         last_inner;
+      int         inner_pairs;
+      int         inner_kept;
+      int         inner_masked;
+      bit         seed_capped;
       tf_fit_t    f;
       bit [255:0] w;
 
@@ -349,6 +398,14 @@ package ahs_tf_model_pkg;
       pk.cap   = 0;
       pk.rej   = '{0, 0, 0};
       pk.ntracks = 0;
+      pk.cut   = 0;
+      pk.pairs = 0;
+      pk.narrowed = 0;
+      pk.inner_max = 0;
+      pk.seeds_all_cut = 0;
+      pk.cap_mid = 0;
+      pk.prev_narrow = 0;
+      pk.prev_masked = 0;
 
       // hits of the step, numbered B - 1 first
       if (s.adjacent) begin
@@ -367,15 +424,36 @@ package ahs_tf_model_pkg;
         om.delete();
         foreach (inner[i]) if (tf_calc::in_window(inner[i], seeds[si], st.wp_in, st.wz_in, st.wt)) im.push_back(i);
         foreach (outer[o]) if (tf_calc::in_window(outer[o], seeds[si], st.wp_out, st.wz_out, st.wt)) om.push_back(o);
-        issued = 0;
+        issued     = 0;
+        seed_pairs = 0;
+        last_inner = -1;
+        seed_capped = 1'b0;
         foreach (im[a]) begin
+          inner_pairs  = 0;
+          inner_kept   = 0;
+          inner_masked = 0;
           foreach (om[c]) begin
-            if (seeds[si].prev && inner[im[a]].prev && outer[om[c]].prev) continue;
+            if (seeds[si].prev && inner[im[a]].prev && outer[om[c]].prev) begin
+              if (tf_calc::pair_pass(inner[im[a]], seeds[si], outer[om[c]], s.ratio_phi, s.ratio_z, st.wp_pair,
+                                     st.wz_pair))
+                inner_masked++;
+              continue;
+            end
+            inner_pairs++;
+            if (!tf_calc::pair_pass(inner[im[a]], seeds[si], outer[om[c]], s.ratio_phi, s.ratio_z, st.wp_pair,
+                                    st.wz_pair)) begin
+              pk.cut++;
+              continue;
+            end
+            inner_kept++;
             if (issued >= st.cand_max) begin
+              if (!seed_capped && last_inner == a) pk.cap_mid++;
+              seed_capped = 1'b1;
               pk.cap++;
               continue;
             end
             issued++;
+            last_inner = a;
             pk.cands++;
             f = tf_calc::fit(inner[im[a]], seeds[si], outer[om[c]]);
             if (abs64(f.kappa) > st.kappa_max) pk.rej[0]++;
@@ -386,7 +464,16 @@ package ahs_tf_model_pkg;
               pk.tracks.push_back(tf_calc::track_beat(inner[im[a]], seeds[si], outer[om[c]], f));
             end
           end
+          seed_pairs += inner_pairs;
+          if (seeds[si].prev && inner[im[a]].prev && inner_kept > 0) begin
+            pk.prev_narrow++;
+            if (inner_masked > 0) pk.prev_masked++;
+          end
         end
+        pk.pairs += seed_pairs;
+        if (seed_pairs > 0) pk.narrowed += im.size();
+        if (seed_pairs > 0 && im.size() > pk.inner_max) pk.inner_max = im.size();
+        if (seed_pairs > 0 && im.size() >= 2 && issued == 0) pk.seeds_all_cut++;
       end
 
       // header
@@ -432,6 +519,8 @@ package ahs_tf_model_pkg;
     int           links;
     int           h;
     bit [31:0]    geom[16][8];
+    int           ratio_phi;
+    int           ratio_z;
     longint       count[COUNTERS];
 
     // receiver
@@ -465,6 +554,8 @@ package ahs_tf_model_pkg;
 
     function void reset();
       for (int l = 0; l < 16; l++) for (int w = 0; w < 8; w++) geom[l][w] = '0;
+      ratio_phi = 0;
+      ratio_z   = 0;
       for (int k = 0; k < COUNTERS; k++) count[k] = 0;
       rx_state     = RX_BETWEEN;
       have_last    = 1'b0;
@@ -486,6 +577,15 @@ package ahs_tf_model_pkg;
       value = geom[link][word];
       for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
       geom[link][word] = value & mask;
+    endfunction
+
+    // RATIO_PHI (which 0) or RATIO_Z (which 1), written with the geometry
+    function void ratio_write(input int which, input bit [31:0] data, input bit [3:0] strb);
+      bit [31:0] value;
+      value = (which == 0) ? 32'(ratio_phi) : 32'(ratio_z);
+      for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+      if (which == 0) ratio_phi = int'(value[15:0]);
+      else ratio_z = int'(value[15:0]);
     endfunction
 
     function void add_count(input int k, input longint n);
@@ -604,6 +704,8 @@ package ahs_tf_model_pkg;
       s.hdr_cycle = rx_hdr_cycle;
       s.trl_cycle = cycle;
       s.geom      = geom;
+      s.ratio_phi = ratio_phi;
+      s.ratio_z   = ratio_z;
       s.adjacent  = have_last && !failed_since && rx_enable_ok && last.epoch == rx_epoch &&
                     30'(last.bucket + 1) == rx_bucket && rx_skipped == 0;
       s.hits      = rx_words.size();
@@ -647,6 +749,7 @@ package ahs_tf_model_pkg;
       add_count(C_REJ_DZ, pk.rej[1]);
       add_count(C_REJ_CHARGE, pk.rej[2]);
       add_count(C_TRACKS, pk.ntracks);
+      add_count(C_CUT, pk.cut);
     endfunction
 
     function longint counter_value(input int k);

@@ -198,6 +198,11 @@ module tb_tf_top;
   longint last_header_out;
   bit     found[string];
   bit [255:0] trailer_of[int];
+  longint latency_of[int];
+  longint pairs_total;
+  longint narrowed_total;
+  longint cut_below;
+  longint cut_above;
   int     triple_seen[string];
   int     mismatch_reports;
 
@@ -255,6 +260,10 @@ module tb_tf_top;
     int         chosen;
     string      reason;
     bit         applied;
+    longint     cut_below_step;
+    longint     cut_above_step;
+    cut_below_step = 0;
+    cut_above_step = 0;
     if (model.pending.size() == 0) begin
       check(1'b0, $sformatf("packet of B %0d without an accepted slice", got.header[61:32]));
       return;
@@ -279,6 +288,18 @@ module tb_tf_top;
     end else begin
       check(1'b1, "packet equals the model");
     end
+
+    // Later sets that give the same packet may still cut other pairs, which
+    // only CUT_PAIRS shows, so its count is kept as a range
+    for (int v = chosen + 1; v <= high; v++) begin
+      tf_packet alt;
+      alt = tf_calc::predict(s, versions[v], H);
+      if (!same_packet(alt, got)) continue;
+      if (alt.cut < exp.cut) cut_below_step = (exp.cut - alt.cut > cut_below_step) ? exp.cut - alt.cut : cut_below_step;
+      if (alt.cut > exp.cut) cut_above_step = (alt.cut - exp.cut > cut_above_step) ? alt.cut - exp.cut : cut_above_step;
+    end
+    cut_below += cut_below_step;
+    cut_above += cut_above_step;
     version_used = chosen;
     model.add_step_counts(exp);
     note_step(s, exp, got.trl_cycle);
@@ -312,6 +333,9 @@ module tb_tf_top;
       header_gaps++;
     end
     last_header_out = got.hdr_cycle;
+    latency_of[int'(s.bucket)] = got.trl_cycle - s.trl_cycle;
+    pairs_total += exp.pairs;
+    narrowed_total += exp.narrowed;
     if (got.trl_cycle - s.trl_cycle > 128) latency_over++;
     if (got.trl_cycle - s.trl_cycle > latency_max) begin
       latency_max   = got.trl_cycle - s.trl_cycle;
@@ -330,7 +354,7 @@ module tb_tf_top;
   // Register access
   // ==========================================================================
   function automatic bit is_settings(input bit [11:0] addr);
-    return addr >= 12'h008 && addr <= 12'h02C && addr != 12'h00C;
+    return addr >= 12'h008 && addr <= 12'h034 && addr != 12'h00C;
   endfunction
 
   function automatic bit [31:0] masked(input bit [31:0] old, input bit [31:0] data, input bit [3:0] strb);
@@ -352,6 +376,10 @@ module tb_tf_top;
       12'h024: return 32'(settings.kappa_max);
       12'h028: return 32'(settings.dz_max);
       12'h02C: return 32'(settings.cand_max);
+      12'h030: return 32'(settings.wp_pair);
+      12'h034: return 32'(settings.wz_pair);
+      12'h038: return 32'(model.ratio_phi);
+      12'h03C: return 32'(model.ratio_z);
       default: return 32'd0;
     endcase
   endfunction
@@ -372,12 +400,14 @@ module tb_tf_top;
       12'h024: settings.kappa_max = longint'(v);
       12'h028: settings.dz_max = longint'(v);
       12'h02C: settings.cand_max = (v[3:0] == 4'd0) ? 1 : int'(v[3:0]);
+      12'h030: settings.wp_pair = int'(v[15:0]);
+      12'h034: settings.wz_pair = int'(v[15:0]);
       default: ;
     endcase
   endfunction
 
   function automatic bit addr_mapped(input bit [11:0] addr);
-    if (addr < 12'h030) return 1'b1;
+    if (addr < 12'h040) return 1'b1;
     if (addr >= 12'h040 && addr < 12'h040 + 4 * COUNTERS) return 1'b1;
     if (addr >= 12'h400 && addr < 12'h400 + 32 * LINKS) return 1'b1;
     return 1'b0;
@@ -412,6 +442,8 @@ module tb_tf_top;
         versions.push_back(settings);
         version_done.push_back(cycle - 1);
       end
+      if (r.write && !apb_error && (word_addr == 12'h038 || word_addr == 12'h03C))
+        model.ratio_write(word_addr == 12'h03C, r.data, r.strb);
       if (r.write && !apb_error && word_addr >= 12'h400 && word_addr < 12'h400 + 32 * LINKS)
         model.geom_write((word_addr - 12'h400) / 32, (word_addr % 32) / 4, r.data, r.strb);
       if (r.write && !apb_error && word_addr >= 12'h040 && word_addr < 12'h040 + 4 * COUNTERS && counters_quiet)
@@ -470,6 +502,9 @@ module tb_tf_top;
     versions.push_back(settings);
     version_done.push_back(-1);
     version_used = 0;
+    pairs_total  = 0;
+    cut_below    = 0;
+    cut_above    = 0;
   endfunction
 
   // Pin low for the given clocks from a falling edge; packets already out
@@ -503,6 +538,7 @@ module tb_tf_top;
   `include "ahs_tf_tests.svh"
   `include "ahs_tf_tests_more.svh"
   `include "ahs_tf_tests_slots.svh"
+  `include "ahs_tf_tests_pair.svh"
 
   initial begin
     longint s;

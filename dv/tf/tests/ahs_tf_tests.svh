@@ -18,6 +18,10 @@ localparam bit [11:0] R_WZ_OUT    = 12'h020;
 localparam bit [11:0] R_KAPPA_MAX = 12'h024;
 localparam bit [11:0] R_DZ_MAX    = 12'h028;
 localparam bit [11:0] R_CAND_MAX  = 12'h02C;
+localparam bit [11:0] R_WP_PAIR   = 12'h030;
+localparam bit [11:0] R_WZ_PAIR   = 12'h034;
+localparam bit [11:0] R_RATIO_PHI = 12'h038;
+localparam bit [11:0] R_RATIO_Z   = 12'h03C;
 localparam bit [11:0] R_COUNT     = 12'h040;
 localparam bit [11:0] R_GEOM      = 12'h400;
 
@@ -32,8 +36,13 @@ bit [29:0] cur_seq;
 string     track_keys[$];
 int        track_slice[$];
 bit        track_whole[$];   // every hit in the slice of the step
+bit [95:0] track_triple[$];  // hit words, outer to inner
 int        slices_built;
 int        pending_skip;
+
+// Slices of stream() kept for sending again, with their start schedule
+bit        stream_keep;
+tf_slice_t stream_kept[$];
 
 // Per-step counts for bounds around a counter clear in traffic
 typedef struct {
@@ -56,12 +65,21 @@ task automatic write_geometry();
     for (int w = 0; w < 8; w++) reg_write(R_GEOM + 12'(32 * l + 4 * w), test_geom_word(l, w));
 endtask
 
-// Releases the reset pin, writes the test geometry and enables
-task automatic start(input bit enable = 1'b1);
+// Ratios of the pair cut, written with the geometry while idle
+task automatic write_ratios(input int ratio_phi = TEST_RATIO_PHI, input int ratio_z = TEST_RATIO_Z);
+  reg_write(R_RATIO_PHI, ratio_phi);
+  reg_write(R_RATIO_Z, ratio_z);
+endtask
+
+// Releases the reset pin, writes the test geometry and enables. The ratios
+// of the test geometry are written when asked; left at zero, the pair cut
+// is off.
+task automatic start(input bit enable = 1'b1, input bit ratios = 1'b0);
   repeat (3) @(negedge clk);
   rst_n = 1'b1;
   repeat (4) @(negedge clk);
   write_geometry();
+  if (ratios) write_ratios();
   if (enable) set_enable(1'b1);
   cur_epoch  = 0;
   cur_bucket = 30'(rnd_range(0, 1000));
@@ -185,6 +203,7 @@ task automatic stream(input stream_t st);
         track_keys.push_back(track_key(base + 30'(bmax), w[0], w[1], w[2],
                                        {bb[2] < bmax, bb[1] < bmax, bb[0] < bmax}));
         track_slice.push_back(slice_base + bmax);
+        track_triple.push_back({w[2], w[1], w[0]});
         track_whole.push_back(bb[0] == bmax && bb[1] == bmax && bb[2] == bmax);
       end
     end
@@ -199,8 +218,17 @@ task automatic stream(input stream_t st);
     shuffle(words[b]);
     s       = next_slice(words[b]);
     s.dirty = st.dirty;
+    if (stream_keep) stream_kept.push_back(s);
     send(s, st.gap_max, (st.period > 0.0) ? start_cycle + longint'($floor(b * st.period)) : 0);
   end
+endtask
+
+// The kept slices again, with the same numbers and on the same schedule
+task automatic resend(input real period);
+  longint start_cycle;
+  start_cycle = cycle + 4;
+  foreach (stream_kept[b])
+    send(stream_kept[b], 0, (period > 0.0) ? start_cycle + longint'($floor(b * period)) : 0);
 endtask
 
 // ============================================================================
@@ -241,10 +269,25 @@ endtask
 
 task automatic check_counters(input string tag);
   bit [31:0] value;
+  longint    low;
+  longint    high;
   for (int k = 0; k < COUNTERS; k++) begin
     reg_read(R_COUNT + 12'(4 * k), value);
-    check(longint'(value) == model.counter_value(k),
-          $sformatf("%s: counter %0d reads %0d, model %0d", tag, k, value, model.counter_value(k)));
+    if (k == C_CUT && cut_below + cut_above > 0) begin
+      // a range left by settings writes, taken as read once checked
+      low  = model.count[k] - cut_below;
+      high = model.count[k] + cut_above;
+      if (high > 64'hFFFF_FFFF) high = 64'hFFFF_FFFF;
+      if (low > 64'hFFFF_FFFF) low = 64'hFFFF_FFFF;
+      check(longint'(value) >= low && longint'(value) <= high,
+            $sformatf("%s: counter %0d reads %0d, model %0d to %0d", tag, k, value, low, high));
+      if (model.count[k] <= 64'hFFFF_FFFF) model.count[k] = longint'(value);
+      cut_below = 0;
+      cut_above = 0;
+    end else begin
+      check(longint'(value) == model.counter_value(k),
+            $sformatf("%s: counter %0d reads %0d, model %0d", tag, k, value, model.counter_value(k)));
+    end
   end
 endtask
 
@@ -295,5 +338,6 @@ function automatic void note_step(input tf_step s, input tf_packet exp, input lo
   r.counts[C_REJ_DZ]     = exp.rej[1];
   r.counts[C_REJ_CHARGE] = exp.rej[2];
   r.counts[C_TRACKS]     = exp.ntracks;
+  r.counts[C_CUT]        = exp.cut;
   step_log.push_back(r);
 endfunction

@@ -99,6 +99,10 @@ task automatic test_regs();
   reg_expect(R_KAPPA_MAX, 32'h000D_0000, '1, "KAPPA_MAX reset");
   reg_expect(R_DZ_MAX, 32'h0000_8000, '1, "DZ_MAX reset");
   reg_expect(R_CAND_MAX, 32'(settings_reset().cand_max), '1, "CAND_MAX reset");
+  reg_expect(R_WP_PAIR, 32'd1536, '1, "WP_PAIR reset");
+  reg_expect(R_WZ_PAIR, 32'd768, '1, "WZ_PAIR reset");
+  reg_expect(R_RATIO_PHI, 32'd0, '1, "RATIO_PHI reset");
+  reg_expect(R_RATIO_Z, 32'd0, '1, "RATIO_Z reset");
   for (int k = 0; k < COUNTERS; k++) reg_expect(R_COUNT + 12'(4 * k), 32'd0, '1, "counter reset");
 
   // read-write fields with clamps
@@ -119,6 +123,13 @@ task automatic test_regs();
     written = rnd32();
     reg_write(addr, written);
     reg_expect(addr, settings_word(addr), '1, "settings read-back");
+  end
+  for (int k = 0; k < 8; k++) begin
+    bit [11:0] addr;
+    addr    = R_WP_PAIR + 12'(4 * (k % 4));
+    written = rnd32();
+    reg_write(addr, written);
+    reg_expect(addr, {16'd0, written[15:0]}, '1, "pair window and ratio read-back");
   end
   reg_write(R_CTRL, 32'hFFFF_FFF8 | 32'd6);
   reg_expect(R_CTRL, 32'd6, '1, "CTRL CHARGE without ENABLE");
@@ -141,7 +152,7 @@ task automatic test_regs();
   reg_expect(R_BUILD, {16'(OUT_DEPTH), 1'b0, 7'(H), 3'b0, 5'(LINKS)}, '1, "BUILD after a write");
 
   // unmapped addresses answer PSLVERR and read zero
-  unmapped = '{12'h030, 12'h034, 12'h038, 12'h03C, 12'h090, 12'h094, 12'h200, 12'h3FC};
+  unmapped = '{12'h094, 12'h098, 12'h0FC, 12'h100, 12'h200, 12'h3FC};
   if (LINKS < 16) begin
     unmapped.push_back(R_GEOM + 12'(32 * LINKS));
     unmapped.push_back(12'hFFC);
@@ -195,13 +206,13 @@ endfunction
 // known issue on a target never hides a model mismatch.
 task automatic test_rate(input bit target);
   stream_t st;
-  longint  cycle0, cycle1, held0, cands0, seeds0, packets0, span0, gaps0, gap_sum0, over0;
+  longint  cycle0, cycle1, held0, cands0, seeds0, packets0, span0, gaps0, gap_sum0, over0, narrowed0;
   real     held, per_clock, steps, latency_mean;
   int      buckets;
   int      total, hits;
   int      model_passed, model_failed;
   if (!$value$plusargs("BUCKETS=%d", buckets)) buckets = 1500;
-  start();
+  start(1'b1, 1'b1);
   st             = stream_default();
   st.buckets     = buckets;
   st.tracks      = 1.0;
@@ -211,6 +222,7 @@ task automatic test_rate(input bit target);
   held0          = in_held;
   cands0         = cands_total;
   seeds0         = seeds_total;
+  narrowed0      = narrowed_total;
   over0          = latency_over;
   packets0       = packets_checked;
   span0          = span_sum;
@@ -236,6 +248,8 @@ task automatic test_rate(input bit target);
   $display("rate: worst latency at %s, %0d steps above 128 clocks", latency_worst, latency_over - over0);
   $display("rate: per step, %0.2f scan records (seeds and two markers), %0.2f enumerator items (candidates and two markers)",
            real'(seeds_total - seeds0) / steps + 2.0, real'(cands_total - cands0) / steps + 2.0);
+  $display("rate: per step, %0.2f matching inner hits of seeds with a pair, each narrowed in one clock",
+           real'(narrowed_total - narrowed0) / steps);
   $display("rate: per step at the output, %0.2f clocks from packet header to trailer, %0.2f clocks between headers",
            real'(span_sum - span0) / steps, real'(header_gap_sum - gap_sum0) / real'(header_gaps - gaps0));
   settle("rate");
@@ -257,18 +271,71 @@ endtask
 
 // ============================================================================
 // efficiency and efficiency_noise: generated tracks found at the reset
-// windows, cuts and CAND_MAX
+// windows, cuts and CAND_MAX, then again with the pair cut open and, without
+// noise, with the ratios left at zero
 // ============================================================================
+// Tracks found in a and not in b, the first few listed
+function automatic int found_missing(ref bit a[string], ref bit b[string], input string what);
+  int n;
+  n = 0;
+  foreach (track_keys[i]) begin
+    if (!a.exists(track_keys[i]) || b.exists(track_keys[i])) continue;
+    n++;
+    if (n <= 10) $display("  %s: %s", what, track_keys[i]);
+  end
+  return n;
+endfunction
+
+// Generated tracks whose own pair the cut removes at the given windows and
+// the test ratios, from the model alone
+function automatic int tracks_cut(input int wp_pair, input int wz_pair);
+  tf_hit_t h[3];
+  int      n;
+  n = 0;
+  foreach (track_triple[k]) begin
+    for (int l = 0; l < 3; l++) h[l] = tf_calc::hit_place(model.geom, LINKS, track_triple[k][32*l+:32]);
+    if (!tf_calc::pair_pass(h[0], h[1], h[2], TEST_RATIO_PHI, TEST_RATIO_Z, wp_pair, wz_pair)) n++;
+  end
+  return n;
+endfunction
+
+// The kept slices again at other pair windows and ratios, from disabled and
+// idle; leaves the block so
+task automatic efficiency_pass(input string tag, input int wp_pair, input int wz_pair, input int ratio_phi,
+                               input int ratio_z, input real period, output int hits);
+  int     total;
+  longint cap0;
+  longint cut0;
+  cap0 = model.count[C_CAP];
+  cut0 = model.count[C_CUT];
+  reg_write(R_WP_PAIR, wp_pair);
+  reg_write(R_WZ_PAIR, wz_pair);
+  write_ratios(ratio_phi, ratio_z);
+  found.delete();
+  set_enable(1'b1);
+  resend(period);
+  wait_source(stream_kept.size() * 40);
+  wait_packets();
+  settle(tag, 1'b0);
+  tracks_found(0, total, hits);
+  $display("%s: %0d of %0d generated tracks found, %0d cap drops and %0d pairs cut in this pass", tag, hits, total,
+           model.count[C_CAP] - cap0, model.count[C_CUT] - cut0);
+endtask
+
 task automatic test_efficiency(input bit noise);
   stream_t st;
-  int      total, hits;
+  int      total, hits, hits_open, hits_zero;
+  int      lost_open, lost_zero, own_cut;
   real     fraction;
   int      buckets;
   longint  cycle0, cands0;
   string   name;
+  bit      found_reset[string];
+  bit      found_open[string];
+  bit      found_zero[string];
   name = noise ? "efficiency_noise" : "efficiency";
   if (!$value$plusargs("BUCKETS=%d", buckets)) buckets = 3100;
-  start();
+  start(1'b1, 1'b1);
   st         = stream_default();
   st.buckets = buckets;
   st.tracks  = 1.0;
@@ -276,21 +343,48 @@ task automatic test_efficiency(input bit noise);
     st.noise  = 9.6 - 3.0;
     st.period = 14.4;
   end
-  cycle0 = cycle;
-  cands0 = cands_total;
+  cycle0      = cycle;
+  cands0      = cands_total;
+  stream_keep = 1'b1;
   stream(st);
+  stream_keep = 1'b0;
   wait_source(st.buckets * 40);
   wait_packets();
   $display("%s: %0.3f candidates per clock", name, real'(cands_total - cands0) / real'(cycle - cycle0));
-  settle(name);
+  settle(name, 1'b0);
   tracks_found(0, total, hits);
   fraction = (total > 0) ? 100.0 * real'(hits) / real'(total) : 0.0;
   $display("%s: %0d of %0d generated tracks in the acceptance found, %0.2f %% (target 99 %%)", name, hits, total,
            fraction);
-  $display("%s: %0d lost, 95 %% upper bound of the loss %0.2f %%, cap drops %0d", name, total - hits,
-           100.0 * loss_bound(total - hits, total), model.count[C_CAP]);
+  $display("%s: %0d lost, 95 %% upper bound of the loss %0.2f %%, cap drops %0d, pairs cut %0d", name, total - hits,
+           100.0 * loss_bound(total - hits, total), model.count[C_CAP], model.count[C_CUT]);
   check(total >= 3000, $sformatf("%s sample of %0d tracks, at least 3000 needed", name, total));
   check(fraction >= 99.0, $sformatf("%s %0.2f %%, target 99 %%", name, fraction));
+  own_cut = tracks_cut(settings_reset().wp_pair, settings_reset().wz_pair);
+  $display("%s: %0d generated tracks whose own pair fails the reset pair windows", name, own_cut);
+  check(own_cut == 0, $sformatf("%0d generated tracks in the acceptance fail the reset pair windows", own_cut));
+  found_reset = found;
+
+  // Same slices, pair windows open
+  efficiency_pass({name, " open"}, 16'hFFFF, 16'hFFFF, TEST_RATIO_PHI, TEST_RATIO_Z, st.period, hits_open);
+  found_open = found;
+  lost_open  = found_missing(found_open, found_reset, "found with the cut open, not at its reset values");
+  $display("%s: %0d found with the cut open, %0d at the reset values, %0d found open and not at the reset values",
+           name, hits_open, hits, lost_open);
+  check(lost_open == 0, $sformatf("%0d tracks found with the cut open are lost at its reset values", lost_open));
+
+  // Same slices, ratios left at zero
+  if (!noise) begin
+    efficiency_pass({name, " ratios zero"}, settings_reset().wp_pair, settings_reset().wz_pair, 0, 0, st.period,
+                    hits_zero);
+    found_zero = found;
+    lost_zero  = found_missing(found_open, found_zero, "found with the cut open, not with the ratios at zero");
+    $display("%s: %0d found with the ratios at zero, %0d found open and not with the ratios at zero", name,
+             hits_zero, lost_zero);
+    check(lost_zero == 0, $sformatf("%0d tracks found with the cut open are lost with the ratios at zero",
+                                    lost_zero));
+  end
+  found = found_reset;
   print_figures(name);
 endtask
 
@@ -533,7 +627,7 @@ endtask
 // settings: window, cut and cap changes while steps run
 // ============================================================================
 task automatic random_setting();
-  case (rnd_range(0, 8))
+  case (rnd_range(0, 10))
     0: reg_write(R_WT, rnd_range(0, 3));
     1: reg_write(R_WP_IN, rnd_range(200, 3000));
     2: reg_write(R_WZ_IN, rnd_range(100, 2000));
@@ -542,6 +636,8 @@ task automatic random_setting();
     5: reg_write(R_KAPPA_MAX, rnd_range(200000, 1200000));
     6: reg_write(R_DZ_MAX, rnd_range(2000, 60000));
     7: reg_write(R_CAND_MAX, rnd_range(0, 15));
+    8: reg_write(R_WP_PAIR, rnd_range(200, 4000));
+    9: reg_write(R_WZ_PAIR, rnd_range(100, 3000));
     default: set_enable(1'b1, rnd_range(0, 3));
   endcase
 endtask
@@ -847,7 +943,10 @@ endtask
 // ============================================================================
 task automatic test_random();
   stream_t st;
-  start();
+  start(1'b0);
+  if (rnd_range(0, 3) > 0) write_ratios();
+  else write_ratios(rnd_range(0, 65535), rnd_range(0, 65535));
+  set_enable(1'b1);
   st = stream_default();
   for (int k = 0; k < 30; k++) begin
     st.buckets = rnd_range(1, 6);

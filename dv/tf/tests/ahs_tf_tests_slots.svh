@@ -587,6 +587,6 @@ task automatic run_slot_test(input string name);
     "slots_nonadjacent":  test_slots_nonadjacent();
     "geometry":           test_geometry();
     "saturation":         test_saturation();
-    default:              check(1'b0, {"unknown test ", name});
+    default:              run_pair_test(name);
   endcase
 endtask
