@@ -200,12 +200,20 @@ module ahs_cdb_eoc_read_chk #(
         end
     end
 
-    // Checked from the first clock out of reset, where the order starts
+    reg              order_any_q;
+    reg [PAIR_W-1:0] order_pair_q;
+
+    always @(posedge clk) begin
+        order_any_q  <= rst_n && order_any;
+        order_pair_q <= order_pair;
+    end
+
+    // Checked from the first clock out of reset, where the order starts.
+    // The pick of the last clock of the reset is left out, because disable
+    // iff sees that reset already released.
     a_round_robin :
     assert property (@(posedge clk) disable iff (!armed_q || !rst_n)
-        order_any |=> eoc_addr == $past(
-        order_pair
-    ))
+        order_any_q |-> eoc_read && eoc_addr == order_pair_q)
     else $error("read out of round-robin order");
 
     // No clock is lost while a pair can be read

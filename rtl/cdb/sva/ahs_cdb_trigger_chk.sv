@@ -172,14 +172,21 @@ module ahs_cdb_trigger_chk #(
     // ------------------------------------------------------------------------
     // Events
     // ------------------------------------------------------------------------
+    // A pulse in the last clock of the reset is ignored
+    reg counted_q;
+    reg counted_disabled_q;
+
+    always @(posedge clk) begin
+        counted_q          <= rst_n && trigger;
+        counted_disabled_q <= rst_n && trigger && !cfg_enable;
+    end
+
     a_trigger_counted :
-    assert property (@(posedge clk) disable iff (!checking) ev_trigger == $past(trigger))
+    assert property (@(posedge clk) disable iff (!checking) ev_trigger == counted_q)
     else $error("trigger not counted");
 
     a_disabled_trigger_counted :
-    assert property (@(posedge clk) disable iff (!checking) ev_trigger_disabled == $past(
-        trigger && !cfg_enable
-    ))
+    assert property (@(posedge clk) disable iff (!checking) ev_trigger_disabled == counted_disabled_q)
     else $error("trigger while disabled not counted apart");
 
 endmodule

@@ -429,8 +429,13 @@ module tb_cdb_read #(
             shown[pair] = 2;
             eoc_pending[pair] = 1'b1;
         end
-        repeat (3) @(posedge clk);
-        #2 rst_n = 1'b1;
+        // The reset rises at a clock edge, as from the synchronizer, with a
+        // trigger in the last clock of the reset
+        repeat (2) @(posedge clk);
+        #1 trigger = 1'b1;
+        @(posedge clk);
+        rst_n <= 1'b1;
+        #1 trigger = 1'b0;
 
         repeat (CLOCKS) @(posedge clk);
         running = 1'b0;
