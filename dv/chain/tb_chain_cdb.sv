@@ -849,6 +849,10 @@ module tb_chain_cdb;
     for (int b = 0; b < BLOCKS; b++) begin
       for (int k = 0; k < CDB_COUNTERS; k++) cdb_read(b, CDB_REG_COUNT + 12'(4 * k), value);
       cdb[b].finish(link_edge_at($time));
+      $display("[%0t] block %0d counters: read %0d, sent %0d, discarded %0d, old epoch %0d, flushed %0d, frames %0d",
+               $time, b, cdb[b].counter_value(C_HITS_READ), cdb[b].counter_value(C_SENT),
+               cdb[b].counter_value(C_DISCARDED), cdb[b].counter_value(C_OLD_EPOCH), cdb[b].counter_value(C_FLUSHED),
+               cdb[b].counter_value(C_FRAMES));
       $display("[%0t] block %0d: %0d hits made, %0d lost in full EoCs, %0d sent in %0d frames, model %0d checks passed, %0d failed",
                $time, b, hits_made[b], eoc_lost[b], hits_sent[b], frames_seen[b], cdb[b].checks_passed,
                cdb[b].checks_failed);
