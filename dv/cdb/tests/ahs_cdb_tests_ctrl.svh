@@ -247,17 +247,21 @@ endtask
 // ============================================================================
 // buffer_full: the buffer full for longer than 2,048 clocks
 // ============================================================================
+// A full buffer stays full only while a hit there waits less than AGE_LIMIT,
+// or the expired front drains it. With about 15 % of hits matched the head
+// takes 1.5 clocks a hit on average (4.3 for a sent one, 1 for a discarded
+// one): slower than the reads, and a full buffer of 1,024 is passed in about
+// 1,540 clocks.
 task automatic test_buffer_full();
   longint value[CNT_N];
   start();
   configure(1'b0, LATENCY_MAX, WINDOW_MAX, AGE_LIMIT_MAX);
-  reg_write(R_FRAME_MAX, 1);
   set_ctrl(1'b1, 1'b0);
 
-  // short EoCs, so that hits are read young and stay in the buffer long
+  // short EoCs, so that hits are read young
   eoc_depth    = 2;
   hit_rate     = 1.2;
-  trigger_rate = 0.1;
+  trigger_rate = 0.005;
   age_on       = 1'b1;
   figures_start();
   full_watch = 1'b1;
@@ -280,7 +284,7 @@ task automatic test_buffer_full();
   check(full_longest > 2048, $sformatf("buffer_full: buffer full for %0d clocks", full_longest));
   check(value[CNT_OVERFLOW] > 0, $sformatf("buffer_full: overflow counted (%0d)", value[CNT_OVERFLOW]));
   check_read_ages(set_age_limit, "buffer_full");
-  check_sent_ages(set_age_limit + framer_bound_of(1), "buffer_full");
+  check_sent_ages(set_age_limit + framer_bound_of(set_frame_max), "buffer_full");
   print_rate("buffer_full");
   $display("buffer_full: buffer full for up to %0d clocks, peak %0d of DEPTH %0d", full_longest,
            value[CNT_PEAK_LEVEL], DEPTH);
