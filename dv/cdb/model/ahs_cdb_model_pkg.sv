@@ -530,7 +530,7 @@ package ahs_cdb_model_pkg;
           else if (age > age_limit) event_add(C_LATE);
           else if (level_now + int'(written_now) == depth) event_add(C_OVERFLOW);
           else begin
-            next_valid    = 1'b1;
+            next_valid     = 1'b1;
             next_hit.hit   = r.hit;
             next_hit.pair  = r.pair;
             next_hit.epoch = r.epoch;
