@@ -67,7 +67,8 @@ Clock Stage
 ===== ===============================================================
 c - 1 Pick: the pending flags of the port, less the pairs read in the
       last two clocks, enter two first-one trees, one over the pairs
-      after the last read and one over all pairs; the first tree wins
+      after the last read and one over all pairs, and the first tree
+      wins
 c     Read: ``eoc_read`` and ``eoc_addr`` from flops, the pair address
       kept for the return
 c + 2 Return: the matrix drives the hit, sampled into the return stage

@@ -117,13 +117,13 @@ p + 1. Clock p + 1 is the TS_RESET event clock, written e below. Pulses in
 consecutive clocks each restart the tick and toggle the bit. In clock e
 the block does the following:
 
-* every hit in the buffer, and a hit written to the buffer in clock e, is
-  flushed and counted as FLUSHED;
-* every hit in the output FIFO that is not part of a frame that started
-  before e is flushed and counted as FLUSHED;
-* no hit is decided and no frame starts;
-* the decision ring and the trigger history are cleared at the end of e;
-* returned hits classified from clock e on are compared with the new
+* Every hit in the buffer, and a hit written to the buffer in clock e, is
+  flushed and counted as FLUSHED.
+* Every hit in the output FIFO that is not part of a frame that started
+  before e is flushed and counted as FLUSHED.
+* No hit is decided and no frame starts.
+* The decision ring and the trigger history are cleared at the end of e.
+* Returned hits classified from clock e on are compared with the new
   epoch bit.
 
 A frame that started before e completes with its own hits and its own
@@ -176,11 +176,11 @@ are at most PAIRS + 2 clocks apart.
 
 The matrix must meet the following requirements:
 
-* a hit reaches its EoC, and the pending flag is high, at most
-  T_COL = 64 clocks after the hit is recorded;
-* an EoC holds at most E_DEPTH = 8 hits, and the matrix handles its own
-  EoC overflow;
-* the pending flag is high in every clock in which the EoC holds a hit and
+* A hit reaches its EoC, and the pending flag is high, at most
+  T_COL = 64 clocks after the hit is recorded.
+* An EoC holds at most E_DEPTH = 8 hits, and the matrix handles its own
+  EoC overflow.
+* The pending flag is high in every clock in which the EoC holds a hit and
   the reads of section 4.1 have been reflected.
 
 A hit is then read at most T_COL + E_DEPTH x (PAIRS + 2) clocks after it is
@@ -337,10 +337,10 @@ frames the link carries K28.5.
 
 The block fixes the following:
 
-* the frame counter is 0 in the first frame after reset and one higher,
-  modulo 256, in each following frame, keepalive frames included;
-* the epoch bit of a frame is the epoch bit of its start clock;
-* n is fixed at the start of the frame, as the smaller of the output FIFO
+* The frame counter is 0 in the first frame after reset and one higher,
+  modulo 256, in each following frame, keepalive frames included.
+* The epoch bit of a frame is the epoch bit of its start clock.
+* The hit count n is fixed at the start of the frame, as the smaller of the output FIFO
   level and FRAME_MAX in the start clock.
 
 8.2 Frame timing
@@ -638,7 +638,8 @@ Triggered load  Hits at 80 Mhit/s (Poisson in time, uniform over the matrix),
                 and no other, no OVERFLOW, LATE or EXPIRED drop, buffer peak
                 reported against DEPTH
 Triggerless     Hits at 25 Mhit/s: every hit sent, in read order, none
-load            dropped; link utilization and latency distribution reported
+load            dropped, with the link utilization and the latency
+                distribution reported
 Latency         In the triggered load, a matched hit's frame ends within 160
                 clocks of the later of its due clock and its classification
                 clock
