@@ -340,8 +340,8 @@ The block fixes the following:
 * The frame counter is 0 in the first frame after reset and one higher,
   modulo 256, in each following frame, keepalive frames included.
 * The epoch bit of a frame is the epoch bit of its start clock.
-* The hit count n is fixed at the start of the frame, as the smaller of the output FIFO
-  level and FRAME_MAX in the start clock.
+* The hit count n is fixed at the start of the frame, as the smaller of
+  the output FIFO level and FRAME_MAX in the start clock.
 
 8.2 Frame timing
 ----------------
