@@ -358,7 +358,8 @@ Clock s + 5 + 4n shows a K28.5 again, and it can start the next frame, so
 a saturated link carries frames back to back, each 5 + 4n clocks long.
 
 Hit i of the frame leaves the output FIFO at the end of clock s + 5 + 4i,
-when its last byte is chosen, and is counted as SENT then. Hits leave the output FIFO in the order in which they entered it.
+when its last byte is chosen, and is counted as SENT then. Hits leave the
+output FIFO in the order in which they entered it.
 
 8.3 Keepalive frames
 --------------------
