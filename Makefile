@@ -227,9 +227,8 @@ TF_RANDOM_TESTS := smoke rate format epoch reset corners slots_full slots_reset 
 TF_END_TESTS := rate corners
 
 # Failing tests kept in the suite; each one is listed in the README, as test,
-# test:simulator or, at an end build, test:build. rate_target misses the
-# latency target.
-TF_KNOWN_FAIL := rate_target
+# test:simulator or, at an end build, test:build
+TF_KNOWN_FAIL :=
 
 TF_SIM       = $(BUILD)/tf
 TF_SOURCES   = $(shell cat $(TF_RTL_F) $(TF_TB_F) | grep -v '^+') $(TF_SVA) $(wildcard dv/tf/tests/*.svh)
