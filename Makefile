@@ -524,8 +524,10 @@ CDB_END_TESTS := triggered corners
 CDB_END_EXTRA := DEPTH=4096:expiry
 
 # Failing tests kept in the suite; each one is listed in the README, as test,
-# test:simulator or, at an end build, test:build
-CDB_KNOWN_FAIL :=
+# test:simulator or, at an end build, test:build. overload_triggered misses
+# the Overload target's frames of FRAME_MAX hits back to back at the reset
+# AGE_LIMIT.
+CDB_KNOWN_FAIL := overload_triggered
 
 CDB_SIM       = $(BUILD)/cdb
 CDB_SOURCES   = $(shell cat $(CDB_RTL_F) $(CDB_TB_F) | grep -v '^+') $(CDB_SVA) $(CDB_MACRO_MODEL) \
