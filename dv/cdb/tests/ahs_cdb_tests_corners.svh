@@ -186,6 +186,7 @@ task automatic run_test(input string name);
     "buffer_full":          test_buffer_full();
     "ts_reset":             test_ts_reset();
     "keepalive":            test_keepalive();
+    "races":                test_races();
     "reset":                test_reset();
     "reset_eoc_kept":       test_reset(1'b1);
     "corners":              test_corners();

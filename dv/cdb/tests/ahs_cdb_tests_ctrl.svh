@@ -191,15 +191,19 @@ task automatic test_enable_traffic();
     hit_rate     = mode ? RATE_TRIGGERLESS : RATE_TRIGGERED;
     trigger_rate = mode ? 0.0 : RATE_TRIGGER;
     repeat (tb_rng.range(2000, 4000)) @(negedge clk);
+    // Triggered hits wait at least 404 clocks in the buffer, so these are
+    // refused. In triggerless mode the buffer and the output FIFO may have
+    // drained already, and the model decides.
     set_ctrl(1'b0, mode);
-    reg_write(R_LATENCY, 300, 1);
-    reg_write(R_WINDOW, 6, 1);
-    reg_write(R_AGE_LIMIT, AGE_LIMIT_RESET + 1, 1);
-    set_ctrl(1'b0, !mode, 1);
+    reg_write(R_LATENCY, 300, mode ? 2 : 1);
+    reg_write(R_WINDOW, 6, mode ? 2 : 1);
+    reg_write(R_AGE_LIMIT, AGE_LIMIT_RESET + 1, mode ? 2 : 1);
+    set_ctrl(1'b0, !mode, mode ? 2 : 1);
     repeat (tb_rng.range(100, 600)) @(negedge clk);
     reg_write(R_FRAME_MAX, tb_rng.range(1, 16));
     hit_rate = 0.0;
     drain();
+    reg_write(R_AGE_LIMIT, AGE_LIMIT_RESET + 1);
     reg_write(R_LATENCY, (round < 2) ? 300 : LATENCY_RESET);
     reg_write(R_WINDOW, (round < 2) ? 6 : WINDOW_RESET);
     set_ctrl(1'b0, !mode);
@@ -213,6 +217,87 @@ task automatic test_enable_traffic();
   drain();
   check_counters("enable_traffic", value);
   check_read_ages(AGE_LIMIT_RESET + 1, "enable_traffic");
+endtask
+
+// ============================================================================
+// races: register accesses that meet traffic, frames and TS_RESET
+// ============================================================================
+task automatic test_races();
+  longint    value[CNT_N];
+  bit [31:0] data;
+  start();
+
+  // counters, STATUS and PEAK_LEVEL read, cleared and written under load
+  set_ctrl(1'b1, 1'b0);
+  hit_rate     = RATE_TRIGGERED;
+  trigger_rate = RATE_TRIGGER * 2;
+  for (int i = 0; i < 60; i++) begin
+    int k;
+    k = tb_rng.range(0, CNT_N - 1);
+    reg_read(R_COUNT + 12'(4 * k), data);
+    reg_read(R_STATUS, data);
+    if (i % 3 == 0) reg_write(R_COUNT + 12'(4 * k), tb_rng.next32());
+    if (i % 7 == 0) reg_write(R_COUNT + 12'(4 * CNT_PEAK_LEVEL), 32'd0);
+    repeat (tb_rng.range(5, 60)) @(negedge clk);
+  end
+
+  // FRAME_MAX rewritten while frames are on the link
+  set_ctrl(1'b0, 1'b0);
+  hit_rate = 0.0;
+  drain();
+  configure(1'b1);
+  set_ctrl(1'b1, 1'b1);
+  hit_rate = 0.3;
+  for (int i = 0; i < 40; i++) begin
+    while (u_link.state != u_link.S_HITS) @(negedge clk);
+    repeat (tb_rng.range(0, 20)) @(negedge clk);
+    reg_write(R_FRAME_MAX, tb_rng.range(1, 16));
+  end
+  reg_write(R_FRAME_MAX, FRAME_MAX_RESET);
+
+  // TS_RESET pulses in consecutive clocks under load
+  for (int i = 0; i < 3; i++) begin
+    repeat (tb_rng.range(1200, 1500)) @(negedge clk);
+    @(negedge clk);
+    ts_reset = 1'b1;
+    repeat (2 + i) @(negedge clk);
+    ts_reset = 1'b0;
+  end
+  set_ctrl(1'b0, 1'b1);
+  hit_rate = 0.0;
+  drain();
+
+  // settings writes around a TS_RESET event clock, disabled and idle
+  for (int offset = 0; offset < 6; offset++) begin
+    repeat (1200) @(negedge clk);
+    fork
+      begin
+        repeat (offset) @(negedge clk);
+        pulse_ts_reset();
+      end
+      reg_write(R_LATENCY, (offset % 2 == 0) ? 300 : LATENCY_RESET);
+    join
+    reg_write(R_WINDOW, (offset % 2 == 0) ? 8 : WINDOW_RESET);
+  end
+
+  // byte strobes on the settings
+  reg_write(R_LATENCY, 32'h0000_0064, 0, 4'b0001);
+  reg_write(R_LATENCY, 32'h0000_0100, 0, 4'b0010);
+  reg_write(R_AGE_LIMIT, 32'h0000_0300, 0, 4'b0010);
+  reg_write(R_WINDOW, 32'h0000_4010, 1, 4'b0011);
+  reg_write(R_WINDOW, 32'h0000_4010, 0, 4'b0001);
+  reg_read(R_LATENCY, data);
+  reg_read(R_WINDOW, data);
+  reg_read(R_AGE_LIMIT, data);
+  configure(1'b0);
+  clear_counters();
+  set_ctrl(1'b1, 1'b0);
+  hit_rate     = RATE_TRIGGERED;
+  trigger_rate = RATE_TRIGGER;
+  repeat (3000) @(negedge clk);
+  hit_rate = 0.0;
+  drain();
+  check_counters("races", value);
 endtask
 
 // ============================================================================
