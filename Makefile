@@ -512,7 +512,8 @@ CDB_MACRO_MODEL := dv/models/fakeregfile_128x64.v
 
 # Top-level tests of the hit buffer, run in both simulators
 CDB_TESTS := regs smoke triggered triggerless overload_triggerless overload_triggered expiry settings \
-             enable_wait enable_traffic pair_enable buffer_full ts_reset keepalive reset reset_eoc_kept corners
+             enable_wait enable_traffic pair_enable buffer_full ts_reset keepalive races reset reset_eoc_kept \
+             corners
 
 # Every test runs again from a random start state of the design in Verilator,
 # and these also in the four-state simulator
