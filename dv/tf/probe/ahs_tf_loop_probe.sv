@@ -44,6 +44,8 @@ module ahs_tf_loop_probe #(
     input logic [      2*H-1:0] record_inner,
     input logic [      2*H-1:0] record_outer,
     input logic [      2*H-1:0] record_first_outer,
+    input logic                 narrow_pick,
+    input logic                 narrow_pick_trailer,
     input logic                 enum_waiting,
     input logic                 enum_no_credit,
     input logic [          7:0] enum_credit,
@@ -73,6 +75,7 @@ module ahs_tf_loop_probe #(
         SCAN,
         ENUMERATION,
         TRAILER_RELEASE,
+        NARROWING,
         ACCEPT_COMMIT,
         RX_STORE,
         TRAILER_OUT,
@@ -89,6 +92,7 @@ module ahs_tf_loop_probe #(
         "scan records (take to trailer record)",
         "enumeration (header to trailer marker)",
         "trailer to release",
+        "narrowing (inner hits picked per step)",
         "latency: trailer in to receiver commit",
         "latency: receiver commit to store commit",
         "latency: trailer marker to packet trailer out",
@@ -121,6 +125,7 @@ module ahs_tf_loop_probe #(
     longint trailer_time     [4];
     bit     trailer_seen     [4];
     longint accept_pending;
+    longint narrow_picks;
 
     initial begin
         cycle = 0;
@@ -130,6 +135,7 @@ module ahs_tf_loop_probe #(
             worst[p] = 0;
         end
         for (int s = 0; s < 4; s++) trailer_seen[s] = 0;
+        narrow_picks = 0;
     end
 
     always @(posedge clk) begin
@@ -195,6 +201,11 @@ module ahs_tf_loop_probe #(
                     add(SCAN, cycle - oldest + 1);
                     take_time[slot] = -1;
                 end
+            end
+            if (narrow_pick) narrow_picks++;
+            if (narrow_pick_trailer) begin
+                add(NARROWING, narrow_picks);
+                narrow_picks = 0;
             end
             if (enum_header) enum_header_time.push_back(cycle);
             if (enum_trailer) begin
@@ -428,6 +439,8 @@ bind ahs_tf_top ahs_tf_loop_probe #(
     .record_inner(u_seed_scan.r2_inner_q),
     .record_outer(u_seed_scan.r2_outer_q),
     .record_first_outer(u_seed_scan.r2_first_outer_q),
+    .narrow_pick(u_pair_enum.u_narrow.pick_track),
+    .narrow_pick_trailer(u_pair_enum.u_narrow.pick && u_pair_enum.u_narrow.rec_kind_q == 2'd2),
     .enum_waiting(u_pair_enum.cur_valid_q),
     .enum_no_credit(u_pair_enum.credit_q == 0),
     .enum_credit(8'(u_pair_enum.credit_q)),
