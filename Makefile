@@ -344,6 +344,19 @@ tf-loop: $(TF_SIM)/all.f
 	@$(call sim_run,$(TF_SIM)/all.f,tb_tf_top,$(SEED),+TEST=rate +SEED=$(SEED) +LOOP_STATS,$(TF_SIM)/loop/rate.log); \
 	  status=$$?; grep -E '^(rate|loop):' $(TF_SIM)/loop/rate.log && exit $$status
 
+# Rate test at seeds 1 to 5 with the loop probe's step dump, replayed through
+# the slot loop and checked against the worst latency and hold-off measured
+TF_REPLAY_DIR = $(TF_SIM)/replay
+
+.PHONY: tf-replay
+tf-replay: $(TF_SIM)/all.f
+	@mkdir -p $(TF_REPLAY_DIR)
+	@for seed in $(TF_SEEDS); do \
+	  $(call sim_run,$(TF_SIM)/all.f,tb_tf_top,$$seed,+TEST=rate +SEED=$$seed +LOOP_DUMP=$(TF_REPLAY_DIR)/dump.$$seed.txt,$(TF_REPLAY_DIR)/rate.$$seed.log) \
+	    || { tail -5 $(TF_REPLAY_DIR)/rate.$$seed.log; echo "FAIL tf-replay: rate at seed $$seed"; exit 1; }; \
+	done
+	python3 dv/tf/probe/replay.py --model cut --check 0 0 $(foreach seed,$(TF_SEEDS),$(seed)=$(TF_REPLAY_DIR)/dump.$(seed).txt)
+
 # Target figures at seeds 1 to 5 in Verilator, outside CI, one line per seed
 TF_SEEDS      := 1 2 3 4 5
 TF_SEED_TESTS := rate_target efficiency efficiency_noise
