@@ -429,9 +429,10 @@ The stages on that path are listed below. The fixed clocks are those of a
 step with no seed in an empty block with ``m_axis_tready`` high, 36 in
 release 1.0 and 44 with the pair cut, whose narrowing pipeline adds eight
 clocks to the enumeration. The worst clocks are those of any step of the
-rate test at seeds 1 to 5, measured for release 1.0 and predicted by the
-replay of section 11.1 for the pair cut. The worst figures of one column do
-not fall on one step, and its total is the worst latency.
+rate test at seeds 1 to 5, measured for release 1.0, and predicted by the
+replay of section 11.1 for the pair cut and measured equal on its RTL
+(section 11.3). The worst figures of one column do not fall on one step,
+and its total is the worst latency.
 
 ============ ===== ===== ====== ====== ==========================================
 Stage        Fixed Fixed Worst  Worst  Clocks added
@@ -499,7 +500,10 @@ replay's are listed beside them below. The replay reproduced the clock of
 every slice's header offer, trailer beat, scan take and trailer marker in
 all 7,500 steps, so its error is 0 clocks of latency and 0.00 % points of
 hold-off. Verilator runs of seeds 1 and 4 gave the same dumps, apart from
-the unused vectors of header records, and the same replay.
+the unused vectors of header records, and the same replay. ``make
+tf-replay`` runs the rate test at seeds 1 to 5 with the dump on the current
+RTL and replays each run with the pair-cut model of section 11.2, and fails
+when a worst latency or hold-off differs from the measured one.
 
 ===== ======== ======== ========= =========
 Seed  Worst latency     Held off
@@ -554,17 +558,43 @@ it to issue, each marker and seed would cost the full depth, and the replay
 gives 402 to 432 clocks and 89 % hold-off. A lane of twelve stages instead
 of seven adds 5 clocks.
 
-11.3 Narrowing lanes
+11.3 Measured with the pair cut
+-------------------------------
+
+The pair cut was then built with one narrowing lane, and the rate test was
+run again at seeds 1 to 5 in the four-state simulator (``make tf-replay``
+at commit 9c50412). The measured figures are listed below with the
+prediction. They are equal at every seed, and the replay of the new dumps
+reproduced the clock of every step's offer, trailer beat, scan take and
+trailer marker, so the replay's error stays at 0 clocks and 0.00 % points.
+No item waited for a credit (the credit count never fell below 38 of 64),
+and the probe's narrowing count was 2.15 inner hits per step at seed 1, as
+predicted.
+
+===== ======== ======== ========= ========= ======
+Seed  Worst latency     Held off            Margin
+----- ----------------- ------------------- ------
+      Predict. Measured Predict.  Measured
+===== ======== ======== ========= ========= ======
+1     70       70       0.00 %    0.00 %    58
+2     72       72       0.00 %    0.00 %    56
+3     71       71       0.00 %    0.00 %    57
+4     72       72       0.00 %    0.00 %    56
+5     85       85       0.00 %    0.00 %    43
+===== ======== ======== ========= ========= ======
+
+11.4 Narrowing lanes
 --------------------
 
-The enumerator has one narrowing lane. The replay predicts a worst latency
+The enumerator has one narrowing lane. The replay predicted a worst latency
 of 85 clocks and no hold-off with it, against the target of 128 clocks less
 the replay's error of 0 clocks and 5 % of clocks, a margin of 43 clocks at
-the worst seed. A second lane (two inner hits per clock) gives 69 to 85
-clocks in the same replay and leaves the worst seed unchanged, because its
-worst step is set by the scan. The fit keeps one lane, since
-after the cut the enumerator's time goes to narrowing clocks and markers,
-not to candidates (1.6 per step).
+the worst seed, and the built RTL measured the same. A second lane (two
+inner hits per clock, section 6.3) gives 69 to 85 clocks in the same replay
+and leaves the worst seed unchanged, because its worst step is set by the
+scan, so it was not built. The fit keeps one lane, since after the cut the
+enumerator's time goes to narrowing clocks and markers, not to candidates
+(1.6 per step).
 
 12 Slot Loop
 ============
@@ -572,17 +602,17 @@ not to candidates (1.6 per step).
 The slot that slice B + 3 takes is freed when the trailer marker of step B
 issues, so each slot goes once around the loop below for every three steps,
 and the loop has three bucket periods (43.2 clocks at the use-case-1 load)
-for its parts. The means are those of the rate test at the reset register
-values, from the loop probe of the testbench (``make tf-loop``). The fixed
-clocks are those that no step avoids, and the reason for each is given
-below.
+for its parts. The means are those of the rate test at seed 1 with the pair
+cut at its reset windows and the test geometry's ratios, from the loop probe
+of the testbench (``make tf-loop``). The fixed clocks are those that no step
+avoids, and the reason for each is given below.
 
 =================== ===== ====== ================================================
 Part                Fixed Mean   Reason for the fixed clocks
 =================== ===== ====== ================================================
-Header start        0     0.00   The four-clock spacing of starts is gone. The
-spacing                          receiver counts its starts still on their way
-                                 to the store against the free slots (section 2)
+Header start        0     0.00   The receiver counts its starts still on their
+spacing                          way to the store against the free slots
+                                 (section 2)
 Start to store      3     3.00   The start travels with the hits through the
                                  receiver's output register and the two
                                  geometry stages, so the events keep their
@@ -592,29 +622,33 @@ Start to store      3     3.00   The start travels with the hits through the
 Load                2     6.06   The header and the trailer take a clock each,
                                  and the hits two per clock, which is the rate
                                  of the two geometry lanes
-Commit to take      0     0.77   A slice committing into an empty queue is
+Commit to take      0     0.25   A slice committing into an empty queue is
                                  offered in the same clock. The mean is the wait
                                  for the scan
 Scan records        2     8.44   The header record carries the step's settings
                                  and the trailer record ends the step at the
                                  enumerator. The scan needs 8.4 of the 14.4
                                  clocks per bucket
-Enumeration         2     11.68  The header and trailer markers take a clock
-                                 each at the fit's rate of one item per clock,
-                                 because each becomes a beat of the packet and
-                                 holds an output credit
-Trailer to release  1     14.43  The release follows the trailer marker of the
+Narrowing           0     2.15   One clock per matching inner hit of the step's
+                                 seeds. A step with no seed record picks only
+                                 its two markers
+Enumeration         2     8.68   The header and trailer markers take an issue
+                                 clock each, because each becomes a beat of the
+                                 packet and holds an output credit. The mean
+                                 includes the narrowing of the step's seeds
+                                 between them
+Trailer to release  1     14.42  The release follows the trailer marker of the
                                  next step by one clock, after the entries of
                                  that step's last candidate are read. The mean
                                  is one step period, since an adjacent
                                  successor reads the slot as B - 1
 =================== ===== ====== ================================================
 
-The header of a slice waited for a slot 2.03 clocks per step on average. The
-enumerator is the part of the loop that runs long: at the reset CAND_MAX of
-15 it issues 9.7 items per step against 14.4 clocks, and a run of steps with
-many noise pairs (93 enumerator clocks in the longest step) keeps every slot
-in use until it has passed.
+A header waited for a slot in 3 clocks of the whole run. The enumerator no
+longer runs long: it picks 2.15 inner hits and issues 1.58 candidates per
+step, and its longest step took 21 clocks from header to trailer marker. The
+scan, at 8.44 records per step and 17 in its longest step, is now the part
+of the loop with the least room.
 
 13 Parameters and Sizes
 =======================
