@@ -772,12 +772,13 @@ $(BUILD)/mutants/%.verdict: FORCE
 	@KNOWN_SURVIVORS="$(KNOWN_SURVIVORS)" bash dv/mutants/run.sh $(BUILD)/mutants $*
 
 # One mutant's test in the simulator; run.sh calls it inside the copy
-mutant-test: $(BUILD)/sim/all.f $(TF_SIM)/all.f
+mutant-test: $(BUILD)/sim/all.f $(TF_SIM)/all.f $(CDB_SIM)/all.f
 	@test=$(MUTANT_TEST); case "$(MUTANT_TEST)" in \
 	  unit:*) name=$${MUTANT_TEST#unit:}; \
 	          entry=$$(tr ' ' '\n' <<< "$(UNITS)" | grep "^$$name:"); \
 	          IFS=: read -r name list top <<< "$$entry";; \
 	  tf:*)   list=$(TF_SIM)/all.f; top=tb_tf_top; test=$${MUTANT_TEST#tf:};; \
+	  cdb:*)  list=$(CDB_SIM)/all.f; top=tb_cdb_top; test=$${MUTANT_TEST#cdb:};; \
 	  tfunit:*) name=$${MUTANT_TEST#tfunit:}; list=dv/tf/unit/$$name/$$name.f; top=tb_tf_$$name;; \
 	  *)      list=$(BUILD)/sim/all.f; top=tb_top;; \
 	esac; \
