@@ -27,9 +27,17 @@ module ahs_tf_output_fv #(
     input wire [  $clog2(H):0] sr_outer_cur_count,
     input wire [         15:0] sr_seeds,
 
-    input wire [ 1:0] cfg_charge,
-    input wire [31:0] cfg_kappa_max,
-    input wire [31:0] cfg_dz_max,
+    input wire [       1:0] cfg_charge,
+    input wire [      31:0] cfg_kappa_max,
+    input wire [      31:0] cfg_dz_max,
+    input wire [      15:0] cfg_ratio_phi,
+    input wire [      15:0] cfg_ratio_z,
+    input wire [4*H*16-1:0] win_in_phi,
+    input wire [4*H*16-1:0] win_in_z,
+    input wire [4*H*16-1:0] win_mid_phi,
+    input wire [4*H*16-1:0] win_mid_z,
+    input wire [4*H*16-1:0] win_out_phi,
+    input wire [4*H*16-1:0] win_out_z,
 
     input wire [3*16-1:0] rd_x,
     input wire [3*16-1:0] rd_y,
@@ -50,7 +58,8 @@ module ahs_tf_output_fv #(
     input wire [95:0] free_results,
     input wire [47:0] free_counts,
 
-    input wire m_axis_tready
+    input wire m_axis_tready,
+    input wire track_start
 );
 
     `include "ahs_tf_defs.vh"
@@ -80,6 +89,7 @@ module ahs_tf_output_fv #(
     wire [          181:0] fi_step;
     wire                   ev_cand;
     wire [           15:0] ev_cap_drops;
+    wire [           15:0] ev_cut_pairs;
     wire                   enum_idle;
     wire                   fo_valid;
     wire [            1:0] fo_kind;
@@ -105,6 +115,14 @@ module ahs_tf_output_fv #(
         .cfg_charge         (cfg_charge),
         .cfg_kappa_max      (cfg_kappa_max),
         .cfg_dz_max         (cfg_dz_max),
+        .cfg_ratio_phi      (cfg_ratio_phi),
+        .cfg_ratio_z        (cfg_ratio_z),
+        .win_in_phi         (win_in_phi),
+        .win_in_z           (win_in_z),
+        .win_mid_phi        (win_mid_phi),
+        .win_mid_z          (win_mid_z),
+        .win_out_phi        (win_out_phi),
+        .win_out_z          (win_out_z),
         .sr_valid           (sr_valid),
         .sr_kind            (sr_kind),
         .sr_cur_slot        (sr_cur_slot),
@@ -151,6 +169,7 @@ module ahs_tf_output_fv #(
         .fi_step            (fi_step),
         .ev_cand            (ev_cand),
         .ev_cap_drops       (ev_cap_drops),
+        .ev_cut_pairs       (ev_cut_pairs),
         .enum_idle          (enum_idle)
     );
 
@@ -218,11 +237,12 @@ module ahs_tf_output_fv #(
     // ------------------------------------------------------------------------
     // Seed records in the order of the scan
     // ------------------------------------------------------------------------
-    // A record waits unchanged until popped. Steps come as a header, seeds
-    // with 1 to 15 candidates, and a trailer.
-    reg         record_wait_q;
-    reg  [ 1:0] record_kind_q;
-    reg  [ 3:0] record_count_q;
+    // A record waits unchanged until popped. Steps come as a header with a
+    // CAND_MAX of 1 to 15, seeds with at least one inner hit, and a trailer.
+    reg           record_wait_q;
+    reg  [   1:0] record_kind_q;
+    reg  [   3:0] record_count_q;
+    reg  [2*H-1:0] record_inner_q;
     reg         record_step_q;
     reg  [29:0] headers_issued_q;
 
@@ -237,6 +257,7 @@ module ahs_tf_output_fv #(
             record_wait_q  <= sr_valid && !sr_pop;
             record_kind_q  <= sr_kind;
             record_count_q <= sr_count;
+            record_inner_q <= sr_inner;
             if (sr_pop) begin
                 record_step_q <= (sr_kind != AHS_TF_KIND_TRAILER);
             end
@@ -248,12 +269,15 @@ module ahs_tf_output_fv #(
 
     always @(*) begin
         if (record_wait_q) begin
-            assume (sr_valid && sr_kind == record_kind_q && sr_count == record_count_q);
+            assume (sr_valid && sr_kind == record_kind_q && sr_count == record_count_q && sr_inner == record_inner_q);
         end
         if (sr_valid) begin
             assume (sr_kind != 2'd3);
             assume ((sr_kind == AHS_TF_KIND_HEADER) == !record_step_q);
             if (sr_kind == AHS_TF_KIND_TRACK) begin
+                assume (sr_inner != {2 * H{1'b0}});
+            end
+            if (sr_kind == AHS_TF_KIND_HEADER) begin
                 assume (sr_count != 4'd0);
             end
         end
@@ -318,6 +342,88 @@ module ahs_tf_output_fv #(
             end
             if (u_enum.fire) begin
                 assert (u_enum.credit_q != {CREDIT_W{1'b0}});
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Narrowing: entry layout, lane stages and reserved group entries
+    // ------------------------------------------------------------------------
+    localparam VECTOR_W = (2 * H > 32) ? 2 * H : 32;
+    localparam ENTRY_W = 2 + 2 + 2 + 1 + $clog2(H) + $clog2(H) + 1 + VECTOR_W + AHS_TF_CAND_W;
+    localparam GROUP_AW = $clog2(AHS_TF_GROUP_DEPTH);
+    localparam LANE = AHS_TF_NARROW_DEPTH - 2;
+    localparam HEAD_STAGES = 4;
+    localparam LANE_KIND_AT = AHS_TF_CAND_W + 2 * AHS_TF_WIN_W + 2 + $clog2(H) + 1 + $clog2(H) + 1 + 2 + 2;
+
+    function [1:0] lane_kind;
+        input integer stage;
+        begin
+            lane_kind = (stage <= HEAD_STAGES) ?
+                u_enum.u_narrow.u_lane_head.g_flops.line_q[stage-1][LANE_KIND_AT+:2] :
+                u_enum.u_narrow.u_lane_tail.g_flops.line_q[stage-HEAD_STAGES-1][LANE_KIND_AT+:2];
+        end
+    endfunction
+
+    function [3:0] lane_cand;
+        input integer stage;
+        begin
+            lane_cand = (stage <= HEAD_STAGES) ?
+                u_enum.u_narrow.u_lane_head.g_flops.line_q[stage-1][2*AHS_TF_WIN_W+:AHS_TF_CAND_W] :
+                u_enum.u_narrow.u_lane_tail.g_flops.line_q[stage-HEAD_STAGES-1][2*AHS_TF_WIN_W+:AHS_TF_CAND_W];
+        end
+    endfunction
+
+    function lane_first;
+        input integer stage;
+        begin
+            lane_first = (stage <= HEAD_STAGES) ?
+                u_enum.u_narrow.u_lane_head.g_flops.line_q[stage-1][AHS_TF_CAND_W+2*AHS_TF_WIN_W+1] :
+                u_enum.u_narrow.u_lane_tail.g_flops.line_q[stage-HEAD_STAGES-1][AHS_TF_CAND_W+2*AHS_TF_WIN_W+1];
+        end
+    endfunction
+
+    reg [GROUP_AW+1:0] lane_items;
+    integer            lane_stage;
+
+    always @(*) begin
+        lane_items = {(GROUP_AW + 2) {1'b0}};
+        for (lane_stage = 0; lane_stage < LANE; lane_stage = lane_stage + 1) begin
+            lane_items = lane_items + {{(GROUP_AW + 1) {1'b0}}, u_enum.u_narrow.lane_valid_q[lane_stage]};
+        end
+    end
+
+    // Every item in the lane or the group FIFO holds one reserved entry, and
+    // every group waiting in the FIFO has a candidate
+    reg [GROUP_AW-1:0] group_entry;
+    integer            group_ahead;
+
+    always @(*) begin
+        if (rst_n && started_q) begin
+            for (group_ahead = 0; group_ahead < AHS_TF_GROUP_DEPTH; group_ahead = group_ahead + 1) begin
+                group_entry = u_enum.u_narrow.fifo_rd_q + group_ahead[GROUP_AW-1:0];
+                if (group_ahead < LANE) begin
+                    if (u_enum.u_narrow.lane_valid_q[group_ahead] && lane_kind(group_ahead + 1) == AHS_TF_KIND_HEADER) begin
+                        assert (lane_cand(group_ahead + 1) != 4'd0);
+                    end
+                end
+                if (group_ahead < u_enum.u_narrow.fifo_used_q) begin
+                    assert (u_enum.u_narrow.u_groups.mem[group_entry][ENTRY_W-1-:2] != AHS_TF_KIND_TRACK
+                        || u_enum.u_narrow.u_groups.mem[group_entry][AHS_TF_CAND_W-1:0] != 4'd0);
+                end
+            end
+            assert (u_enum.u_narrow.fifo_wr_q == u_enum.u_narrow.fifo_rd_q + u_enum.u_narrow.fifo_used_q[GROUP_AW-1:0]);
+            assert (u_enum.u_narrow.fifo_used_q <= AHS_TF_GROUP_DEPTH);
+            assert ({1'b0, u_enum.u_narrow.reserved_q} == lane_items + {1'b0, u_enum.u_narrow.fifo_used_q});
+            assert (u_enum.u_narrow.room_q == (u_enum.u_narrow.reserved_q != AHS_TF_GROUP_DEPTH));
+            assert (u_enum.u_narrow.reserved_q <= AHS_TF_GROUP_DEPTH);
+            assert (u_enum.u_narrow.cand_max_q != 4'd0);
+            assert (u_enum.u_narrow.rec_inner_groups_q == u_enum.u_narrow.group_flags(u_enum.u_narrow.rec_inner_q));
+            if (u_enum.cur_valid_q) begin
+                assert (u_enum.outer_groups_q == u_enum.group_flags(u_enum.outer_q));
+            end
+            if (u_enum.u_narrow.rec_valid_q && u_enum.u_narrow.rec_kind_q == AHS_TF_KIND_HEADER) begin
+                assert (u_enum.u_narrow.rec_payload_q[2*AHS_TF_WIN_W+:AHS_TF_CAND_W] != 4'd0);
             end
         end
     end
@@ -392,6 +498,63 @@ module ahs_tf_output_fv #(
     end
 
     wire [7:0] issue_next = u_enum.fire ? after(issue_state, u_enum.cur_kind_q) : issue_state;
+
+    // ------------------------------------------------------------------------
+    // Step order through the narrowing
+    // ------------------------------------------------------------------------
+    // From the state after the items issued, the item in the issue stage,
+    // the group FIFO from its head, the lane from its oldest stage and the
+    // record stage must each fit the state left by the items ahead of them,
+    // and the state after the record stage is that after the records popped.
+    function kind_fits;
+        input open;
+        input [1:0] kind;
+        begin
+            kind_fits = (kind == AHS_TF_KIND_HEADER) ? !open : (open && kind != 2'd3);
+        end
+    endfunction
+
+    function kind_after;
+        input open;
+        input [1:0] kind;
+        begin
+            kind_after = (kind == AHS_TF_KIND_HEADER) ? 1'b1 : (kind == AHS_TF_KIND_TRAILER) ? 1'b0 : open;
+        end
+    endfunction
+
+    reg                narrow_ok;
+    reg                narrow_open;
+    reg [         1:0] walk_kind;
+    reg [GROUP_AW-1:0] walk_entry;
+    integer            walk;
+
+    always @(*) begin
+        narrow_ok   = 1'b1;
+        narrow_open = issue_open_q;
+        if (u_enum.cur_valid_q) begin
+            narrow_ok   = narrow_ok && kind_fits(narrow_open, u_enum.cur_kind_q);
+            narrow_open = kind_after(narrow_open, u_enum.cur_kind_q);
+        end
+        for (walk = 0; walk < AHS_TF_GROUP_DEPTH; walk = walk + 1) begin
+            walk_entry = u_enum.u_narrow.fifo_rd_q + walk[GROUP_AW-1:0];
+            walk_kind  = u_enum.u_narrow.u_groups.mem[walk_entry][ENTRY_W-1-:2];
+            if (walk < u_enum.u_narrow.fifo_used_q) begin
+                narrow_ok   = narrow_ok && kind_fits(narrow_open, walk_kind);
+                narrow_open = kind_after(narrow_open, walk_kind);
+            end
+        end
+        for (walk = LANE; walk >= 1; walk = walk - 1) begin
+            if (u_enum.u_narrow.lane_valid_q[walk-1]) begin
+                narrow_ok   = narrow_ok && kind_fits(narrow_open, lane_kind(walk));
+                narrow_open = kind_after(narrow_open, lane_kind(walk));
+            end
+        end
+        if (u_enum.u_narrow.rec_valid_q) begin
+            narrow_ok   = narrow_ok && kind_fits(narrow_open, u_enum.u_narrow.rec_kind_q);
+            narrow_open = kind_after(narrow_open, u_enum.u_narrow.rec_kind_q);
+        end
+    end
+
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -474,14 +637,10 @@ module ahs_tf_output_fv #(
         if (rst_n && started_q) begin
             assert (order_ok);
 
-            // the record held by the enumerator agrees with the records popped
-            if (u_enum.cur_valid_q) begin
-                assert (u_enum.cur_kind_q != 2'd3);
-                assert (issue_open_q == (u_enum.cur_kind_q != AHS_TF_KIND_HEADER));
-                assert (record_step_q == (u_enum.cur_kind_q != AHS_TF_KIND_TRAILER));
-            end else begin
-                assert (issue_open_q == record_step_q);
-            end
+            // the items between the records popped and the issue stage
+            // follow the step order too
+            assert (narrow_ok);
+            assert (narrow_open == record_step_q);
             if (m_axis_tvalid) begin
                 assert (out_packet_q == !beat_header);
                 if (beat_header) begin
@@ -492,6 +651,7 @@ module ahs_tf_output_fv #(
     end
 `endif
 
+`ifndef TF_PROGRESS
 `ifdef TF_REACH
     // A whole packet with a track leaves, and the credits run out
     reg track_sent_q;
@@ -511,26 +671,140 @@ module ahs_tf_output_fv #(
         end
     end
 `endif
+`endif
 
 `ifdef TF_PROGRESS
     // ------------------------------------------------------------------------
     // Progress with the output always ready
     // ------------------------------------------------------------------------
-    // The enumerator never waits for a credit, a record waits at most for
-    // the 15 candidates ahead of it, and a trailer marker leaves on the
-    // stream exactly LATENCY clocks after it issued.
+    // The enumerator never waits for a credit, and a trailer marker leaves on
+    // the stream exactly LATENCY clocks after it issued. A record, chosen
+    // freely as it is taken while nothing earlier is left in the enumerator,
+    // is picked on consecutive clocks, a marker issues DEPTH clocks after its
+    // take, and a seed with n matching inner hits has issued its last
+    // candidate and narrowed its last inner hit no later than n + CAND_MAX -
+    // 1 + DEPTH clocks after its take.
     localparam LATENCY = 28;
+    localparam NARROW = AHS_TF_NARROW_DEPTH;
 
     reg [LATENCY:1] trailer_issued_q;
-    reg [      4:0] record_age_q;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             trailer_issued_q <= {LATENCY{1'b0}};
-            record_age_q     <= 5'd0;
         end else begin
             trailer_issued_q <= {trailer_issued_q[LATENCY-1:1], sd_valid};
-            record_age_q     <= (sr_valid && !sr_pop) ? record_age_q + 5'd1 : 5'd0;
+        end
+    end
+
+    function [5:0] ones;
+        input [2*H-1:0] bits;
+        integer position;
+        begin
+            ones = 6'd0;
+            for (position = 0; position < 2 * H; position = position + 1) begin
+                ones = ones + {5'd0, bits[position]};
+            end
+        end
+    endfunction
+
+    reg            in_record_q;
+    reg  [LANE:1]  record_lane_q;
+    reg  [GROUP_AW:0] group_count_q;
+    reg            group_cur_q;
+    reg  [     1:0] kind_q;
+    reg  [     5:0] items_q;
+    reg  [     3:0] cand_max_q;
+    reg  [     7:0] age_q;
+    reg  [     5:0] pushed_q;
+    reg  [     5:0] issued_q;
+    reg  [     5:0] exited_q;
+
+    wire           tracked = in_record_q || (record_lane_q != {LANE{1'b0}}) || (group_count_q != 0) || group_cur_q;
+
+    // tracked record
+    wire           narrow_empty = !u_enum.u_narrow.rec_valid_q && (u_enum.u_narrow.lane_valid_q == {LANE{1'b0}})
+        && (u_enum.u_narrow.fifo_used_q == 0) && !u_enum.cur_valid_q;
+    wire           start_now = sr_pop && narrow_empty && track_start && !tracked;
+    wire           pick = u_enum.u_narrow.pick;
+    wire           out_now = u_enum.u_narrow.out_valid;
+    wire           push_now = u_enum.u_narrow.push;
+    wire           bypass_now = u_enum.u_narrow.bypass;
+    wire           issue_load = u_enum.issue_load;
+    wire           group_end = u_enum.fire && u_enum.last_item;
+
+    wire           tracked_out = record_lane_q[LANE];
+    wire           tracked_push = tracked_out && push_now;
+    wire           head_tracked = (group_count_q != 0) || (tracked_push && bypass_now);
+    wire           tracked_fire = group_cur_q && u_enum.fire;
+    wire [     3:0] pushed_left = (kind_q == AHS_TF_KIND_TRACK) ? u_enum.u_narrow.left : 4'd1;
+    wire [     7:0] bound = {2'd0, items_q} + {4'd0, cand_max_q} - 8'd1 + NARROW;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            in_record_q   <= 1'b0;
+            record_lane_q <= {LANE{1'b0}};
+            group_count_q <= {(GROUP_AW + 1) {1'b0}};
+            group_cur_q   <= 1'b0;
+            age_q         <= 8'd0;
+            pushed_q      <= 6'd0;
+            issued_q      <= 6'd0;
+            exited_q      <= 6'd0;
+        end else begin
+            if (start_now) begin
+                in_record_q <= 1'b1;
+                kind_q      <= sr_kind;
+                items_q     <= (sr_kind == AHS_TF_KIND_TRACK) ? ones(sr_inner) : 6'd1;
+                cand_max_q  <= u_enum.u_narrow.cand_max_q;
+                age_q       <= 8'd1;
+                pushed_q    <= 6'd0;
+                issued_q    <= 6'd0;
+                exited_q    <= 6'd0;
+            end else begin
+                if (in_record_q && pick && u_enum.u_narrow.rec_last) begin
+                    in_record_q <= 1'b0;
+                end
+                if (tracked && age_q != 8'hFF) begin
+                    age_q <= age_q + 8'd1;
+                end
+                if (tracked_push) begin
+                    pushed_q <= pushed_q + {2'd0, pushed_left};
+                end
+                if (tracked_out) begin
+                    exited_q <= exited_q + 6'd1;
+                end
+                if (tracked_fire) begin
+                    issued_q <= issued_q + 6'd1;
+                end
+            end
+            record_lane_q <= {record_lane_q[LANE-1:1], in_record_q && pick};
+            group_count_q <= group_count_q + {{GROUP_AW{1'b0}}, tracked_push && !bypass_now}
+                - {{GROUP_AW{1'b0}}, issue_load && (group_count_q != 0)};
+            if (issue_load) begin
+                group_cur_q <= head_tracked;
+            end else if (group_end) begin
+                group_cur_q <= 1'b0;
+            end
+        end
+    end
+
+    // Pending candidates of the tracked groups in the FIFO and the issue stage
+    reg [     7:0] pending;
+    reg [GROUP_AW-1:0] entry;
+    integer        ahead;
+
+    reg kinds_ok;
+
+    always @(*) begin
+        kinds_ok = 1'b1;
+        pending = group_cur_q ? ((kind_q == AHS_TF_KIND_TRACK) ? {4'd0, u_enum.left_q} : 8'd1) : 8'd0;
+        for (ahead = 0; ahead < AHS_TF_GROUP_DEPTH; ahead = ahead + 1) begin
+            entry = u_enum.u_narrow.fifo_rd_q + ahead[GROUP_AW-1:0];
+            kinds_ok = kinds_ok && ((ahead >= group_count_q) || (u_enum.u_narrow.u_groups.mem[entry][ENTRY_W-1-:2] == kind_q));
+            if (ahead < group_count_q) begin
+                pending = pending + ((kind_q == AHS_TF_KIND_TRACK) ?
+                    {4'd0, u_enum.u_narrow.u_groups.mem[entry][AHS_TF_CAND_W-1:0]} : 8'd1);
+            end
         end
     end
 
@@ -541,17 +815,9 @@ module ahs_tf_output_fv #(
             if (u_enum.cur_valid_q) begin
                 assert (u_enum.credit_q != {CREDIT_W{1'b0}});
             end
-            assert (record_age_q <= 5'd15);
             assert ((m_axis_tvalid && beat_trailer) == trailer_issued_q[LATENCY]);
 
             // where each trailer issued in the last LATENCY clocks is now
-            if (sr_valid && !sr_pop) begin
-                assert (u_enum.cur_valid_q && u_enum.cur_kind_q == AHS_TF_KIND_TRACK);
-                assert ({1'b0, record_age_q} + {2'd0, u_enum.left_q} <= 6'd15);
-            end
-            if (u_enum.cur_valid_q && u_enum.cur_kind_q == AHS_TF_KIND_TRACK) begin
-                assert (u_enum.left_q != 4'd0);
-            end
             assert ((u_enum.e1_valid_q && u_enum.e1_kind_q == AHS_TF_KIND_TRAILER) == trailer_issued_q[1]);
             assert ((fi_valid && fi_kind == AHS_TF_KIND_TRAILER) == trailer_issued_q[2]);
             for (stage = 1; stage <= 23; stage = stage + 1) begin
@@ -560,8 +826,128 @@ module ahs_tf_output_fv #(
             end
             assert ((fo_valid && fo_kind == AHS_TF_KIND_TRAILER) == trailer_issued_q[26]);
             assert ((u_out.fifo_level != 0 && u_out.head_kind == AHS_TF_KIND_TRAILER) == trailer_issued_q[27]);
+            if (u_enum.cur_valid_q && u_enum.cur_kind_q == AHS_TF_KIND_TRACK) begin
+                assert (u_enum.left_q != 4'd0);
+            end
+
+            // the tracked record
+            if (tracked) begin
+                assert (age_q <= bound);
+                assert (cand_max_q != 4'd0);
+                if (kind_q == AHS_TF_KIND_TRACK && (in_record_q || (record_lane_q != {LANE{1'b0}}))) begin
+                    assert (cand_max_q == u_enum.u_narrow.cand_max_q);
+                end
+                if (kind_q != AHS_TF_KIND_TRACK) begin
+                    assert (items_q == 6'd1);
+                end
+                assert (kind_q != 2'd3);
+                assert (items_q != 6'd0 && items_q <= 2 * H);
+                assert ({2'd0, pushed_q} == {2'd0, issued_q} + pending);
+                assert (issued_q <= pushed_q);
+                assert ({2'd0, exited_q} == ((age_q <= NARROW - 1) ? 8'd0 :
+                                             (age_q - NARROW + 1 >= {2'd0, items_q}) ? {2'd0, items_q} :
+                                             age_q - NARROW + 1));
+                if (tracked_out) begin
+                    assert (u_enum.u_narrow.out_first == (exited_q == 6'd0));
+                end
+                if (kind_q == AHS_TF_KIND_TRACK && exited_q != 6'd0 && (in_record_q || (record_lane_q != {LANE{1'b0}}))) begin
+                    assert (u_enum.u_narrow.taken_q == pushed_q[3:0]);
+                end
+                if ({2'd0, items_q} + NARROW - 8'd1 <= age_q) begin
+                    assert (exited_q == items_q);
+                end
+                if (exited_q == 6'd0) begin
+                    assert (pushed_q == 6'd0 && issued_q == 6'd0);
+                end
+                assert (pushed_q <= ((kind_q == AHS_TF_KIND_TRACK) ? {2'd0, cand_max_q} : 6'd1));
+                assert (group_count_q <= u_enum.u_narrow.fifo_used_q);
+                assert ({1'b0, group_count_q} + {5'd0, group_cur_q} <= exited_q);
+                if (in_record_q || (record_lane_q != {LANE{1'b0}})) begin
+                    assert (group_count_q == u_enum.u_narrow.fifo_used_q);
+                end
+                if (in_record_q) begin
+                    assert (u_enum.u_narrow.lane_valid_q == record_lane_q);
+                end
+                assert (kinds_ok);
+                if (in_record_q) begin
+                    assert (u_enum.u_narrow.rec_valid_q && u_enum.u_narrow.rec_kind_q == kind_q);
+                    assert (u_enum.u_narrow.room_q);
+                    assert (u_enum.u_narrow.rec_first_q == (age_q == 8'd1));
+                    if (kind_q == AHS_TF_KIND_TRACK) begin
+                        assert ({2'd0, items_q} == age_q - 8'd1 + {2'd0, ones(u_enum.u_narrow.rec_inner_q)});
+                        assert (ones(u_enum.u_narrow.rec_inner_q) != 6'd0);
+                    end else begin
+                        assert (age_q == 8'd1);
+                    end
+                    if (age_q == 8'd1) begin
+                        assert (record_lane_q == {LANE{1'b0}} && u_enum.u_narrow.lane_valid_q == {LANE{1'b0}});
+                        assert (u_enum.u_narrow.fifo_used_q == 0 && !u_enum.cur_valid_q);
+                    end
+                end
+                // picks on consecutive clocks from age 1, nothing earlier behind them
+                for (stage = 1; stage <= LANE; stage = stage + 1) begin
+                    if (record_lane_q[stage]) begin
+                        assert (u_enum.u_narrow.lane_valid_q[stage-1]);
+                        assert (lane_kind(stage) == kind_q);
+                        assert (lane_first(stage) == ({24'd0, age_q} == stage + 1));
+                    end
+                    if ({24'd0, age_q} >= stage + 1 && {24'd0, age_q} <= {26'd0, items_q} + stage) begin
+                        assert (record_lane_q[stage]);
+                    end else begin
+                        assert (!record_lane_q[stage]);
+                    end
+                    if ({24'd0, age_q} < stage + 1) begin
+                        assert (!u_enum.u_narrow.lane_valid_q[stage-1]);
+                    end
+                end
+                // every group ahead of the issue stage's head is tracked
+                if (age_q <= NARROW - 1) begin
+                    // the first item leaves the lane at age NARROW - 1
+                    assert (group_count_q == 0 && !group_cur_q && !u_enum.cur_valid_q);
+                    assert (u_enum.u_narrow.fifo_used_q == 0);
+                end
+                if (group_count_q != 0) begin
+                    assert (group_cur_q);
+                end
+                assert (group_cur_q == u_enum.cur_valid_q);
+                if (group_cur_q) begin
+                    assert (u_enum.cur_kind_q == kind_q);
+                end
+                // after the last inner hit, the issue stage works on the
+                // tracked groups without a gap until they are issued
+                if ({2'd0, items_q} + NARROW - 8'd1 <= age_q) begin
+                    assert (!in_record_q && record_lane_q == {LANE{1'b0}});
+                    assert (age_q + pending <= bound + 8'd1);
+                    if (pending != 8'd0) begin
+                        assert (group_cur_q);
+                    end
+                end
+                if (kind_q != AHS_TF_KIND_TRACK) begin
+                    assert (age_q <= NARROW);
+                    if (tracked_fire) begin
+                        assert (age_q == NARROW);
+                    end
+                end
+            end else begin
+                assert (group_count_q == 0 && !group_cur_q);
+            end
         end
     end
+
+`ifdef TF_REACH
+    // A seed whose last candidate issues one clock inside its bound, a
+    // marker issuing DEPTH clocks after its take, and a seed of several
+    // inner hits whose every pair is cut
+    always @(*) begin
+        if (rst_n && started_q && tracked) begin
+            cover (kind_q == AHS_TF_KIND_TRACK && tracked_fire && u_enum.last_item && pending == 8'd1
+                   && age_q + 8'd1 >= bound && cand_max_q >= 4'd2);
+            cover (kind_q == AHS_TF_KIND_TRAILER && tracked_fire);
+            cover (kind_q == AHS_TF_KIND_TRACK && items_q >= 6'd3 && tracked_out && exited_q + 6'd1 == items_q
+                   && pushed_q == 6'd0 && !push_now);
+        end
+    end
+`endif
 `endif
 
 endmodule
