@@ -793,7 +793,8 @@ mutant-test: $(BUILD)/sim/all.f $(TF_SIM)/all.f $(CDB_SIM)/all.f
 FORMAL_PROOFS := store:fill store:count store:progress router_track:formal_build router_track:two_lanes \
                  xing_reset:single xing_reset:overlap xing_reset:settle sort_core:accounting \
                  sort_core:reach seq:time seq:read seq:control stat:step \
-                 tf_output:credits tf_output:order tf_output:progress tf_output:reach \
+                 tf_output:credits tf_output:order tf_output:progress tf_output:progress_reach \
+                 tf_output:reach \
                  tf_pairs:exactly_once tf_pairs:reach tf_scan:exactly_once tf_scan:reach \
                  tf_slots:ownership tf_slots:reach
 
