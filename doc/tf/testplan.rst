@@ -1060,13 +1060,13 @@ proof passes only when the proof tool ends with PASS, so a failed, undecided
 or erroring proof, or one that runs past 400 s, fails the target. Every
 proof closed by induction, and each group has a cover task that reaches its
 main events, so that no assumption leaves the proofs empty. The proofs are
-listed below with their kinds and their run times at commit 4231dd9 (the
-scan proofs at the commit that added them), measured with
-``formal/run.sh``, which ``make formal`` calls for each proof. Run one at a
-time, they take about 115 s in all. Together, tf_scan:exactly_once and
-tf_pairs:exactly_once show that a triplet whose three hits match in the
-compare of its seed is issued exactly once unless its seed's cap drops it,
-and the mask of B - 1 leaves each triplet to one step.
+listed below with their kinds and their run times at commit 296b3f3, measured
+with ``formal/run.sh``, which ``make formal`` calls for each proof, two at a
+time on a loaded machine (the slot proofs at the commit that added them).
+Together, tf_scan:exactly_once and tf_pairs:exactly_once show that a
+triplet whose three hits match in the compare of its seed is issued exactly
+once unless the pair cut or its seed's cap removes it, and the mask of
+B - 1 leaves each triplet to one step.
 
 .. list-table::
    :header-rows: 1
@@ -1080,40 +1080,57 @@ and the mask of B - 1 leaves each triplet to one step.
      - The credit count plus the items between issue and credit return
        (entry read stage, fit, output FIFO, output register, credits in
        return) always equals OUT_DEPTH, an item issues only with a credit,
-       and the output FIFO never takes an entry while full.
-     - pair_enum, fit stand-in, track_out
-     - induction, depth 4, 8 s
+       and the output FIFO never takes an entry while full. Every item in
+       the narrowing lane or the group FIFO holds one reserved group entry,
+       so the group FIFO never overflows.
+     - pair_enum with pair_narrow, fit stand-in, track_out
+     - induction, depth 4, 16 s
    * - tf_output:order
      - Beats leave as packets of one header, tracks and one trailer, and the
        headers leave in the order of the steps issued, each exactly once.
-     - pair_enum, fit stand-in, track_out
-     - induction, depth 2, 28 s
+       The items between the records taken and the issue stage (record
+       stage, lane, group FIFO, issue stage) follow the same order.
+     - pair_enum with pair_narrow, fit stand-in, track_out
+     - induction, depth 2, 51 s
    * - tf_output:progress
      - With the output always ready, the enumerator never waits for a
-       credit, a waiting seed record is taken within 15 clocks, the output
-       FIFO holds at most one entry, and a trailer marker leaves on the
-       stream exactly 28 clocks after it issued. A step whose trailer record
-       reaches the enumerator therefore sends its trailer beat within
-       15 + 1 + 28 = 44 clocks.
-     - pair_enum, fit stand-in, track_out
-     - induction, depth 4, 11 s
+       credit, the output FIFO holds at most one entry, and a trailer marker
+       leaves on the stream exactly 28 clocks after it issued. A record
+       taken in clock t while nothing earlier is left in the enumerator is
+       picked on consecutive clocks, a marker issues in clock t + 9, and a
+       seed with n matching inner hits has issued its last candidate and
+       narrowed its last inner hit by clock t + n + CAND_MAX - 1 + 9, the
+       bound of section 6.4 of the specification.
+     - pair_enum with pair_narrow, fit stand-in, track_out
+     - induction, depth 4, 46 s
+   * - tf_output:progress_reach
+     - A seed issues its last candidate one clock inside its bound, a
+       trailer marker issues 9 clocks after its take, and a seed of three
+       or more inner hits whose every pair is cut ends at the lane.
+     - pair_enum with pair_narrow, fit stand-in, track_out
+     - cover, depth 40, 96 s
    * - tf_output:reach
      - A packet with a track leaves, and the credits run out.
-     - pair_enum, fit stand-in, track_out
-     - cover, depth 36, 31 s
+     - pair_enum with pair_narrow, fit stand-in, track_out
+     - cover, depth 44, 48 s
    * - tf_pairs:exactly_once
-     - For a tracked pair of inner and outer numbers, a seed record issues
-       only pairs of its match vectors, never an inner and an outer hit of
-       B - 1 for a seed of B - 1, issues the tracked pair at most once, and
-       issues it exactly once when its candidate count equals its pair
-       count.
-     - pair_enum
-     - induction, depth 3, 14 s
+     - The record stage picks every inner hit of a seed record once, in
+       inner order, with the outer vector that the exactly-once rule allows
+       it. For a record and a pair of inner and outer numbers, both free,
+       the group of the inner hit holds exactly the outer hits that survive
+       its free cut vector, the cap keeps the first CAND_MAX surviving pairs
+       of the seed in order, and the pair issues at most once, and exactly
+       once when it survives the cut within the cap. The seed's pairs equal
+       its candidates, cap drops and pairs removed by the cut, with the
+       counter events of the last inner hit one clock after it.
+     - pair_enum with pair_narrow
+     - induction, depth 4, 137 s
    * - tf_pairs:reach
-     - A whole record of a seed in B - 1 issues the tracked pair as its last
-       of three or more pairs, and a capped record ends.
-     - pair_enum
-     - cover, depth 20, 2 s
+     - The pair issues from a group of two or more candidates of a seed in
+       B - 1, a seed is capped, a seed's every pair is cut, and the pair is
+       removed by the cut.
+     - pair_enum with pair_narrow
+     - cover, depth 30, 19 s
    * - tf_scan:exactly_once
      - For every seed, the record that the scan's second stage forms from
        the match vectors of its compare gives the enumerator exactly the
@@ -1122,12 +1139,12 @@ and the mask of B - 1 leaves each triplet to one step.
        the first outer vector is the one of the lowest inner hit, and the
        candidate count is the smaller of the pair count and CAND_MAX.
      - seed_scan
-     - induction, depth 2, 4 s
+     - induction, depth 2, 7 s
    * - tf_scan:reach
      - A seed of B - 1 loses inner hits to the mask and keeps a pair, and a
        seed is capped.
      - seed_scan
-     - cover, depth 8, 8 s
+     - cover, depth 8, 13 s
    * - tf_slots:ownership
      - A start always finds a free slot, and a slot is never freed while a
        running step reads it or its slot before it, while it is loading or
@@ -1144,6 +1161,22 @@ and the mask of B - 1 leaves each triplet to one step.
      - hit_store
      - cover, depth 24, 3 s
 
+The pair cut changed three properties. tf_pairs:exactly_once followed one
+record through a walk of its pairs, with a candidate count from the scan.
+Now the pairs of an inner hit are those that survive the cut, which the
+proof leaves free, the cap counts surviving pairs only, and the count of
+pairs removed by the cut enters the sum, so the proof follows the record
+through the record stage, the lane, the cap stage, the group FIFO and the
+issue stage. tf_output:progress bounded a waiting seed record by the 15
+candidates ahead of it. Every matching inner hit is now narrowed, also
+after the cap, so a seed's time depends on its inner hits, and the proof
+shows the record bound of section 6.4 of the specification instead.
+tf_output:order and tf_output:credits keep their properties, with
+invariants added for the items inside the narrowing. The scan proof is
+unchanged: the header record now carries CAND_MAX and the pair windows in
+its vectors, which the proof does not read, and the enumerator uses the
+scan's candidate count only to drop seeds without a pair.
+
 12.2 Build, Abstractions and Assumptions
 ----------------------------------------
 
@@ -1151,7 +1184,7 @@ The output and pair proofs take H = 8 and OUT_DEPTH = 32, the smallest
 output FIFO of the product range. The slot proof takes H = 4. H sets only the
 widths of the match vectors and the number of entries, which none of the
 proven properties reads, and H = 8 is the smallest size at which the
-enumerator's walk keeps its two levels of groups. Every proof starts with
+enumerator's walks keep their two levels of groups. Every proof starts with
 its reset asserted in the first cycle only. The other inputs are free in
 every cycle unless an assumption below constrains them, each an ``assume``
 statement in the file named.
@@ -1162,26 +1195,35 @@ statement in the file named.
 
    * - Proof
      - Abstraction and assumptions
+   * - tf_output, tf_pairs
+     - The narrowing lane (ahs_tf_pair_lane) is replaced by
+       ``formal/ahs_tf_pair_lane_free.sv``, a delay of the lane's seven
+       clocks that ANDs the outer vector of each picked inner hit with a
+       free cut vector and counts both, so the proofs hold for any result
+       of the prediction arithmetic and the window compares, which the
+       reference model checks bit-exactly in simulation.
    * - tf_output
      - The fit is replaced by ``formal/ahs_tf_fit_free.sv``, a pipeline of
        the fit's latency (24 clocks) that passes the kind, hit words and
        step record of every item and decides freely whether a candidate is
        rejected. Its results and the rejection counts of a trailer are free.
-       This abstracts the fit as an environment whose arithmetic the fit unit
-       test checks. Seed records, entries, step records and output ready are
-       free, but a record waits unchanged until popped, records come as a
-       header, seeds of 1 to 15 candidates and a trailer, as the seed scan
-       sends them, and each header's step record carries the step's number
+       Seed records, window fields, entries, step records and output ready
+       are free, but a record waits unchanged until taken, records come as
+       a header with a CAND_MAX of 1 to 15, seeds with at least one inner
+       hit and a trailer, as the seed scan sends them, and each header's
+       step record carries the step's number
        (``formal/ahs_tf_output_fv.sv``). Step numbers are compared in their
        low seven bits, which is exact because the credits keep at most
-       OUT_DEPTH items in flight. For progress the output is always ready.
+       OUT_DEPTH items in flight. For progress the output is always ready,
+       and the tracked record is chosen freely among those taken while the
+       record stage, the lane, the group FIFO and the issue stage are
+       empty.
    * - tf_pairs
-     - The seed records are those that the scan's exactly-once stage leaves:
-       every inner hit has an outer hit to pair with, the first outer vector
-       is limited to B when both the seed and the first inner hit lie in
-       B - 1, and the candidate count is 1 to the pair count. A record waits
-       unchanged until popped, and credits never run out, because a clock
-       without a credit only repeats the state of the walk
+     - Seed records have at least one inner hit and headers a CAND_MAX of 1
+       to 15, and a record waits unchanged until taken. The enumerator no
+       longer reads the scan's first outer vector or candidate count, so
+       they are free. Credits never run out, because a clock without a
+       credit only repeats the state of the issue stage
        (``formal/ahs_tf_pairs_fv.sv``).
    * - tf_scan
      - The window fields, steps and settings are free. The proof is checked
@@ -1203,7 +1245,8 @@ statement in the file named.
 -----------------------------
 
 Each proven property is also a concurrent assertion in a bound checker,
-which runs in every simulation of the track finder. They are listed below.
+which runs in every simulation of the track finder, except where the table
+below says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1212,24 +1255,34 @@ which runs in every simulation of the track finder. They are listed below.
    * - Property
      - Checker
      - Assertion
-   * - Credits and FIFO
-     - ``ahs_tf_flow_chk``, ``ahs_tf_pair_enum_chk``, ``ahs_tf_track_out_chk``
-     - a_credit_balance, a_issue_with_credit, a_fifo_overflow,
-       a_fifo_occupancy
+   * - Credits and FIFOs
+     - ``ahs_tf_flow_chk``, ``ahs_tf_pair_enum_chk``,
+       ``ahs_tf_pair_narrow_chk``, ``ahs_tf_track_out_chk``
+     - a_credit_balance, a_issue_with_credit, a_credit_bound,
+       a_reserve_bound, a_pick_with_room, a_group_fifo_no_overflow,
+       a_fifo_overflow, a_fifo_occupancy
    * - Packet order
-     - ``ahs_tf_flow_chk``, ``ahs_tf_track_out_chk``
-     - a_step_order, a_packet_order
+     - ``ahs_tf_flow_chk``, ``ahs_tf_pair_enum_chk``,
+       ``ahs_tf_track_out_chk``
+     - a_step_order, a_header_between_steps, a_track_inside_step,
+       a_trailer_inside_step, a_packet_order
    * - Progress
      - ``ahs_tf_flow_chk``
-     - a_record_wait (a waiting record is taken within 15 items),
+     - a_record_bound (the bound of section 6.4 of the specification from
+       the later of a record's take and the end of the record before it,
+       plus the clocks in which an item waited for a credit),
        a_trailer_progress (a trailer marker leaves within 28 + OUT_DEPTH
        clocks of output ready, whatever the ready pattern)
    * - Exactly-once pairs
      - ``ahs_tf_seed_scan_chk``, ``ahs_tf_pair_enum_chk``,
-       ``ahs_tf_flow_chk``
+       ``ahs_tf_pair_narrow_chk``, ``ahs_tf_flow_chk``
      - a_prev_pair_masked, a_record_has_pair, a_seed_mask,
-       a_candidate_count, a_pair_exists, a_pair_order, a_exactly_once_issue,
-       a_record_pairs
+       a_candidate_count, a_push_or_drop, a_narrow_subset,
+       a_cap_within_kept, a_pair_exists, a_pair_order,
+       a_exactly_once_issue, a_exactly_once_fit. The sum of a seed's pairs
+       over candidates, cap drops and cut pairs, and the cap's order, have
+       no assertion of their own yet; the reference model checks the
+       CUT_PAIRS and cap drop counters against them
    * - Slot ownership
      - ``ahs_tf_hit_store_chk``, ``ahs_tf_flow_chk``
      - a_start_with_free_slot, a_no_release_while_read,
@@ -1248,6 +1301,14 @@ The proofs leave the following to simulation:
   ``ahs_tf_seed_scan_chk`` and the reference model check. A tracked triplet
   is therefore proved to issue exactly once from the match vectors of its
   seed on, not from the window fields.
+* The pair cut's arithmetic in the narrowing lane (the predictions, the
+  pair windows and the compare with the outer entries), which the proofs
+  replace by a free cut vector and the reference model checks bit-exactly
+  through CUT_PAIRS and the candidates of every packet.
+* The record bound for a record taken while earlier items are still in the
+  enumerator. The proof starts the bound at a take into an empty
+  enumerator, and ``a_record_bound`` checks the general case in every
+  simulation.
 * Progress from a slice commit to its trailer record at the enumerator,
   which runs through the step queue and the scan. The rate test measures
   that latency.
