@@ -2,12 +2,9 @@
 # ============================================================================
 # replay.py : slot loop replay of the rate test
 # ============================================================================
-"""Replays the rate test's slices through the timing of the track finder's
-slot loop, clock by clock, from the step dump of the loop probe
-(+LOOP_DUMP=file). With --model release the enumerator is that of release
-1.0, one clock per candidate; with --model cut it narrows LANES inner hits
-per clock through a pipeline of DEPTH clocks and issues the candidates that
-pass the pair cut."""
+"""Replays the loop probe's step dump (+LOOP_DUMP=file) of the rate test
+through the slot loop, clock by clock, with the enumerator of release 1.0
+(one clock per candidate) or with the pair cut."""
 
 import argparse
 import collections
@@ -39,7 +36,6 @@ class Seed:
         self.h = h
         self.prev = int(fields[3]) == 1
         self.index = int(fields[4])
-        self.count = int(fields[5])
         self.inner = numbers(fields[6], 2 * h)
         self.outer = numbers(fields[7], 2 * h)
 
