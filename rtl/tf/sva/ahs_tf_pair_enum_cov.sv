@@ -31,11 +31,12 @@ module ahs_tf_pair_enum_cov #(
     // Inner hits of the seed at the cap stage and pairs issued at the issue
     // stage
     // ------------------------------------------------------------------------
-    logic [7:0] seed_inner_q;
-    logic       seed_kept_q;
-    logic       issued_q;
-    logic [7:0] seed_inner;
-    logic       seed_kept;
+    wire  [$clog2(H)+1:0] left_wide = left;
+    logic [          7:0] seed_inner_q;
+    logic                 seed_kept_q;
+    logic                 issued_q;
+    logic [          7:0] seed_inner;
+    logic                 seed_kept;
 
     always_comb begin
         seed_inner = (out_first ? 8'd0 : seed_inner_q) + 8'd1;
@@ -79,7 +80,7 @@ module ahs_tf_pair_enum_cov #(
     // The cap falls inside the kept pairs of one inner hit
     c_cut_cap_mid_inner :
     cover property (@(posedge clk) disable iff (!rst_n)
-        out_track && cut_on && (left != 4'd0) && ({{($clog2(H) - 2) {1'b0}}, left} < narrow_count));
+        out_track && cut_on && (left != 4'd0) && (left_wide < narrow_count));
 
     // Seed and inner hit of B - 1 with a narrowed outer vector
     c_cut_prev_seed_prev_inner :
