@@ -303,8 +303,9 @@ clock. The record stage would pick the two lowest inner numbers, a second
 ahs_tf_pair_lane would run beside the first, and the cap stage would take
 the two groups in order, the second with the candidates left after the
 first, and write up to two entries into the group FIFO. The issue stage and
-the credits do not change. The latency budget of section 11 says whether
-one lane meets the targets.
+the credits do not change. One lane is built, because the latency budget of
+section 11 shows that it meets the targets at every seed of the rate test
+with a margin of at least 43 clocks.
 
 7 Fit
 =====
