@@ -1245,8 +1245,7 @@ statement in the file named.
 -----------------------------
 
 Each proven property is also a concurrent assertion in a bound checker,
-which runs in every simulation of the track finder, except where the table
-below says otherwise.
+which runs in every simulation of the track finder. They are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1278,11 +1277,10 @@ below says otherwise.
        ``ahs_tf_pair_narrow_chk``, ``ahs_tf_flow_chk``
      - a_prev_pair_masked, a_record_has_pair, a_seed_mask,
        a_candidate_count, a_push_or_drop, a_narrow_subset,
-       a_cap_within_kept, a_pair_exists, a_pair_order,
-       a_exactly_once_issue, a_exactly_once_fit. The sum of a seed's pairs
-       over candidates, cap drops and cut pairs, and the cap's order, have
-       no assertion of their own yet; the reference model checks the
-       CUT_PAIRS and cap drop counters against them
+       a_cap_within_kept, a_record_pairs_picked, a_item_sum (a seed's pairs
+       equal its candidates, cap drops and cut pairs), a_cap_first,
+       a_pair_exists, a_pair_order, a_exactly_once_issue,
+       a_exactly_once_fit
    * - Slot ownership
      - ``ahs_tf_hit_store_chk``, ``ahs_tf_flow_chk``
      - a_start_with_free_slot, a_no_release_while_read,
