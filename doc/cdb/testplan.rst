@@ -183,6 +183,11 @@ ts_reset              TS_RESET under full traffic in both modes, each with a fra
 keepalive             IDLE_FRAME at 256, 1, 37, 500, 3,000 and 0; frame starts on
                       an idle link IDLE_FRAME clocks apart (five at least), none
                       at 0
+races                 Under load: counter and STATUS reads, counters cleared and
+                      PEAK_LEVEL written at random; FRAME_MAX rewritten while
+                      frames are on the link; TS_RESET high for two to four clocks
+                      in a row; settings writes 0 to 5 clocks from a TS_RESET
+                      pulse; byte strobes on LATENCY, WINDOW and AGE_LIMIT
 reset                 Six resets of the block in mid-frame under traffic, the
                       matrix reset with it; in the first clocks after each, an APB
                       read, a CTRL write, a trigger, a TS_RESET pulse and new hits
@@ -225,18 +230,18 @@ it was disabled                               read and dropped, twelve later one
 --------
 
 The results below are those of ``make cdb-test`` with seed 1 on the
-testbench of commit a638cb7 and the RTL of commit 7decc4f. The register
-header check passed with 47 values. The only failed runs are those of
-``overload_triggered``, which misses the Overload target at the reset
-AGE_LIMIT (section 6.2) while every model and testbench check passes. It
-stays in the suite as a known issue.
+testbench of commit 9c50412 and the RTL of commit 7decc4f. It took 14.7
+minutes on two cores. The register header check passed with 47 values.
+The only failed runs are those of ``overload_triggered``, which misses the
+Overload target at the reset AGE_LIMIT (section 6.2) while every model and
+testbench check passes. It stays in the suite as a known issue.
 
 ==================== ============ ======== ======== ===============================
 Target               Simulator    Passed   Failed   Failed runs
 ==================== ============ ======== ======== ===============================
-cdb-test-top         four-state   16       1        overload_triggered
-cdb-test-top         Verilator    16       1        overload_triggered
-cdb-test-random      Verilator    16       1        overload_triggered
+cdb-test-top         four-state   17       1        overload_triggered
+cdb-test-top         Verilator    17       1        overload_triggered
+cdb-test-random      Verilator    17       1        overload_triggered
 cdb-test-random      four-state   5        0
 cdb-test-ends        four-state   7        0
 cdb-test-ends        Verilator    7        0
@@ -339,13 +344,24 @@ model predicts each of them from its exact age.
 In ``corners`` at DEPTH = 4096 the buffer cannot fill for the same reason,
 and the test reports the peak instead of checking it.
 
+6.3 Other seeds
+---------------
+
+Seeds 2 and 3 of triggered, triggerless, corners and ts_reset passed in
+Verilator on the RTL of commit 7decc4f. The triggered load sent 1,111 of
+1,111 and 1,143 of 1,143 hits in a window and none outside, with a
+latency of at most 81 and 96 clocks. The triggerless load had a latency
+of at most 163 and 159 clocks (3 and 0 hits above 160) at a link use of
+0.993 and 0.990.
+
 7 Not Run
 =========
 
 The following were not run for this plan. Line and branch coverage of
 ``rtl/cdb``, formal proofs, mutants, the synthesized netlist and layout come
 after the block is complete and are not part of it. ``make cdb-test`` runs
-seed 1 only; other seeds were run by hand as section 6 states. The
+seed 1 only; seeds 2 and 3 of triggered, triggerless, corners and ts_reset
+were run by hand in Verilator (section 6.3), and no other seed. The
 four-state simulator starts from a random state in five tests only, and
 from unknown values in the others. The chained test with the sorter has a
 plan of its own and is not counted here.
