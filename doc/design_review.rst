@@ -406,7 +406,9 @@ is checked by the hit buffer's reference model.
        LATENESS.
      - overload_triggerless, overload_triggered (every EoC pending, no sent
        hit older than AGE_LIMIT plus the framer bound, at AGE_LIMIT 496 and
-       2047), expiry, buffer_full
+       2047), expiry, buffer_full. The triggered overload misses its
+       saturation target at AGE_LIMIT 496 and is a known issue; its age
+       bound holds.
    * - HB-02
      - LATENCY 1,023 and WINDOW 32 give a decision age of 1,054, so every
        matched hit reaches the sorter after its LATENESS of 750 and is
@@ -439,8 +441,10 @@ is checked by the hit buffer's reference model.
      - medium
      - One hit with its timing fields per 64-bit row, eight register-file
        macros at the default DEPTH.
-     - expiry at DEPTH 4,096 (FRAME_MAX 1, saturated link, expiry checked
-       at the exact age by the model)
+     - expiry at DEPTH 4,096 (FRAME_MAX 1, saturated link, every expired
+       hit decided at an age of 2,048 clocks or more and predicted by the
+       model from its exact age). The buffer peaks at 2,016 hits there, so
+       the longest wait of the specification is not reached.
    * - HB-05
      - ENABLE is cleared at 50,000 and set again at 50,010. The decision
        ring was cleared, so a matched hit waiting behind the head read a
