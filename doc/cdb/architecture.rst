@@ -249,3 +249,9 @@ responses, the ranges and the LATENCY + WINDOW <= AGE_LIMIT rule of the
 settings, a timing setting changed only while disabled and idle, the ring
 clear after it, DECIDE_AGE one clock behind, the peak level and counters
 that only fall at a clear.
+
+The block checker (ahs_cdb_flow_chk, bound to ahs_cdb_top) checks in every
+clock that the hits read less the hits that ended in an outcome equal the
+hits held in the write stage, the buffer and the output FIFO. Every event
+flop shows its outcome in the clock in which the hit has left the level
+that held it, so the identity holds exactly in every clock.
