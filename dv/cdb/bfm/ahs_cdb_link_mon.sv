@@ -34,7 +34,6 @@ module ahs_cdb_link_mon (
     state          = S_IDLE;
     after_comma    = 1'b0;
     counter_expect = 8'd0;
-    counter_known  = 1'b1;
     idle_run       = 0;
     last_start     = -1;
   endfunction
@@ -89,10 +88,9 @@ module ahs_cdb_link_mon (
             if (last_start >= 0 && frame.comma_cycle - last_start > start_gap_max)
               start_gap_max = frame.comma_cycle - last_start;
             last_start = frame.comma_cycle;
-            check(!counter_known || data == counter_expect,
+            check(data == counter_expect,
                   $sformatf("link: frame counter 0x%02x, expected 0x%02x", data, counter_expect));
             counter_expect = data + 8'd1;
-            counter_known  = 1'b1;
             state          = S_COUNT;
           end
         end

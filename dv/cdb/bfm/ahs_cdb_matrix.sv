@@ -225,7 +225,6 @@ module ahs_cdb_matrix #(
         read_pair = PAIRS;
       end else begin
         if (cycle - last_read[eoc_addr] <= READ_LATENCY) begin
-          reads_too_soon++;
           check(1'b0, $sformatf("pair %0d read at %0d, %0d clocks after its last read", eoc_addr, cycle,
                                 cycle - last_read[eoc_addr]));
         end

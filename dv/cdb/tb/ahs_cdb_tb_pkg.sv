@@ -110,24 +110,23 @@ package ahs_cdb_tb_pkg;
   // ==========================================================================
   longint      cycle = 0;
   cdb_hit_t    hits[$];
-  tb_return_t returns_q[$];   // returns not yet taken by the testbench
-  tb_frame_t  frames_q[$];    // frames not yet taken by the testbench
+  tb_return_t  returns_q[$];   // returns not yet taken by the testbench
+  tb_frame_t   frames_q[$];    // frames not yet taken by the testbench
 
   // Matrix knobs
-  real         hit_rate    = 0.0;   // hits per clock over the whole matrix
-  int          drain_min   = 2;     // clocks from the pixel to its EoC
+  real         hit_rate    = 0.0;       // hits per clock over the whole matrix
+  int          drain_min   = 2;         // clocks from the pixel to its EoC
   int          drain_max   = T_COL;
-  int          gen_pair_lo = 0;     // pairs that new hits go to
-  int          gen_pair_hi = -1;    // -1 for every pair
-  real         ghost_rate  = 0.0;   // per clock, a pending flag with no hit
-  int          eoc_depth   = E_DEPTH;  // hits an EoC holds; later ones are lost
-  bit          matrix_hold = 1'b0;  // no new hit
+  int          gen_pair_lo = 0;         // pairs that new hits go to
+  int          gen_pair_hi = -1;        // -1 for every pair
+  real         ghost_rate  = 0.0;       // per clock, a pending flag with no hit
+  int          eoc_depth   = E_DEPTH;   // hits an EoC holds; later ones are lost
+  bit          matrix_hold = 1'b0;      // no new hit
 
   // Matrix figures
   longint      reads_total      = 0;
   longint      reads_empty      = 0;
   longint      reads_unpending  = 0;
-  longint      reads_too_soon   = 0;
   longint      ghosts_made      = 0;
   longint      matrix_lost      = 0;
   int          eoc_peak         = 0;
@@ -141,7 +140,6 @@ package ahs_cdb_tb_pkg;
   int          frame_max_before  = FRAME_MAX_RESET;
   longint      frame_max_changed = -1000;
   bit [7:0]    counter_expect    = 8'd0;
-  bit          counter_known     = 1'b1;
   longint      link_frames       = 0;
   longint      link_hits         = 0;
   longint      link_busy         = 0;   // clocks carrying frame bytes

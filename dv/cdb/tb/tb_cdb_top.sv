@@ -147,7 +147,6 @@ module tb_cdb_top;
   int        set_frame_max  = FRAME_MAX_RESET;
   int        set_idle_frame = 0;
   bit [31:0] set_pair_enable[4];
-  longint    enable_changed = 0;   // cycle of the last write to CTRL.ENABLE
 
   // ==========================================================================
   // Pin monitors, sampled at the rising edge; clock numbers are edge numbers
@@ -156,7 +155,6 @@ module tb_cdb_top;
     longint    cycle;
     bit [10:0] tick;         // decoded bus in that cycle
     int        epoch;        // epoch count of the bus
-    bit        enabled;
   } trigger_rec_t;
 
   class id_list;
@@ -164,28 +162,26 @@ module tb_cdb_top;
   endclass
 
   trigger_rec_t triggers[$];
-  longint       ts_reset_cycles[$];
   id_list       unsent[bit [32:0]];
-  int           bus_epoch       = 0;
-  bit           bus_epoch_bit   = 1'b0;
-  bit           bus_seen        = 1'b0;
-  bit           in_reset        = 1'b0;
-  longint       reset_cycle     = 0;
-  longint       returns_valid   = 0;
-  longint       returns_empty   = 0;
-  longint       triggers_seen   = 0;
-  longint       triggers_unsure = 0;   // in the clocks where the block may still be in reset
-  longint       release_cycle   = 0;
-  longint       last_sent_return = -1;
-  longint       hits_matched    = 0;
-  longint       frames_checked  = 0;
+  int           bus_epoch            = 0;
+  bit           bus_epoch_bit        = 1'b0;
+  bit           bus_seen             = 1'b0;
+  bit           in_reset             = 1'b0;
+  longint       reset_cycle          = 0;
+  longint       release_cycle        = 0;
+  longint       returns_valid        = 0;
+  longint       returns_empty        = 0;
+  longint       triggers_seen        = 0;
+  longint       triggers_unsure      = 0;   // where the block may still be in reset
+  longint       last_sent_return     = -1;
+  longint       frames_checked       = 0;
+  longint       frames_full          = 0;   // frames of FRAME_MAX hits
+  longint       sent_total           = 0;
+  longint       returns_at_clear     = 0;
+  longint       empty_at_clear       = 0;
+  longint       triggers_at_clear    = 0;
   longint       frames_seen_at_clear = 0;
-  longint       returns_at_clear = 0;
-  longint       empty_at_clear  = 0;
-  longint       triggers_at_clear = 0;
-  longint       sent_at_clear   = 0;
-  longint       sent_total      = 0;
-  longint       frames_full     = 0;   // frames of FRAME_MAX hits
+  longint       sent_at_clear        = 0;
 
   // Histories for the window scores: ENABLE and PAIR_ENABLE values with the
   // access cycle of their write, clocks at whose end the ring is cleared, and
@@ -220,17 +216,15 @@ module tb_cdb_top;
   int           pending_last    = 0;
   bit           figures_on      = 1'b0;
 
-  // Latency and age of sent hits
+  // Latency of sent hits
   longint       latency_hist[16];
   longint       latency_max     = 0;
   longint       latency_sum     = 0;
   longint       latency_count   = 0;
   longint       latency_over    = 0;
-  longint       age_max         = 0;
   int           latency_limit   = 160;
   bit           latency_on      = 1'b0;
   bit           latency_check   = 1'b1;   // the limit is a target of the triggered load only
-  bit           age_on          = 1'b0;
 
   function automatic int count_pending();
     int n;
@@ -278,7 +272,6 @@ module tb_cdb_top;
     if (ts_reset === 1'b1 && rst_n === 1'b1) begin
       if (cycle < reset_cycle + 12) $display("[%0t] TS_RESET pulse in clock %0d", $time, cycle);
       model.ts_reset(clock);
-      ts_reset_cycles.push_back(cycle);
       clear_at.push_back(cycle + 1);
     end else if (ts_reset === 1'b1) begin
       model.ts_reset(clock);
@@ -289,7 +282,6 @@ module tb_cdb_top;
       t.cycle   = cycle;
       t.tick    = gray_decode(ts_gray[10:0]);
       t.epoch   = bus_epoch;
-      t.enabled = ctrl_enable;
       triggers.push_back(t);
       if (cycle <= release_cycle + 2) triggers_unsure++;
       else triggers_seen++;
@@ -425,8 +417,6 @@ module tb_cdb_top;
             $sformatf("%s sent in read order (last sent hit returned at %0d)", hit_text(id), last_sent_return));
       last_sent_return = hits[id].return_cycle;
       if (latency_on) note_latency(id);
-      if (age_on && f.end_cycle - hits[id].hit_cycle > age_max) age_max = f.end_cycle - hits[id].hit_cycle;
-      hits_matched++;
     end
   endfunction
 
@@ -456,7 +446,6 @@ module tb_cdb_top;
   function automatic void shadow_write(input bit [11:0] addr, input bit [31:0] data);
     case (addr)
       R_CTRL: begin
-        if (ctrl_enable != data[0]) enable_changed = cycle;
         ctrl_enable = data[0];
         ctrl_mode   = data[1];
       end

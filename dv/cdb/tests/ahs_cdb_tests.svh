@@ -132,11 +132,16 @@ endtask
 // ============================================================================
 // Counters
 // ============================================================================
+// A keepalive frame can start while the counters are read, so the frames
+// parsed are noted right after FRAMES is read
+longint frames_at_read = 0;
+
 task automatic read_counters(output longint value[CNT_N]);
   bit [31:0] data;
   for (int k = 0; k < CNT_N; k++) begin
     reg_read(R_COUNT + 12'(4 * k), data);
     value[k] = longint'(data);
+    if (k == CNT_FRAMES) frames_at_read = frames_checked;
   end
 endtask
 
@@ -155,9 +160,10 @@ task automatic check_counters(input string what, output longint value[CNT_N]);
         value[CNT_TRIGGERS] <= triggers_seen + triggers_unsure - triggers_at_clear - unsure_at_clear,
         $sformatf("%s: TRIGGERS %0d, pulses %0d and %0d in the first clocks after a reset", what,
                   value[CNT_TRIGGERS], triggers_seen - triggers_at_clear, triggers_unsure - unsure_at_clear));
-  check(value[CNT_FRAMES] == frames_checked - frames_seen_at_clear,
-        $sformatf("%s: FRAMES %0d, frames parsed %0d", what, value[CNT_FRAMES],
-                  frames_checked - frames_seen_at_clear));
+  check(value[CNT_FRAMES] >= frames_at_read - frames_seen_at_clear &&
+        value[CNT_FRAMES] <= frames_at_read - frames_seen_at_clear + 1,
+        $sformatf("%s: FRAMES %0d, frames parsed %0d and one on the link at most", what, value[CNT_FRAMES],
+                  frames_at_read - frames_seen_at_clear));
   check(value[CNT_SENT] == sent_total - sent_at_clear,
         $sformatf("%s: SENT %0d, hits parsed %0d", what, value[CNT_SENT], sent_total - sent_at_clear));
   check(outcomes == value[CNT_HITS_READ],
@@ -370,6 +376,10 @@ task automatic finish_test();
   model.finish(cycle);
   $display("%s: %0d hits read, %0d empty reads, %0d triggers, %0d frames with %0d hits parsed", test_name,
            returns_valid, returns_empty, triggers_seen, link_frames, link_hits);
+  $display("%s: %0d clocks of reads checked against the round robin", test_name, rr_checked);
+  $display("%s: matrix: %0d reads, %0d empty, %0d of pairs not pending, %0d hits lost in full EoCs, %0d flags with no hit, at most %0d hits in the EoCs",
+           test_name, reads_total, reads_empty, reads_unpending, matrix_lost, ghosts_made, eoc_peak);
+  $display("%s: link: %0d frame errors, longest idle run %0d clocks", test_name, link_errors, link_gap_max);
 endtask
 
 // ============================================================================

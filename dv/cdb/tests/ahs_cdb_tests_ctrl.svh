@@ -333,10 +333,13 @@ endtask
 // buffer_full: the buffer full for longer than 2,048 clocks
 // ============================================================================
 // A full buffer stays full only while a hit there waits less than AGE_LIMIT,
-// or the expired front drains it. With about 15 % of hits matched the head
-// takes 1.5 clocks a hit on average (4.3 for a sent one, 1 for a discarded
-// one): slower than the reads, and a full buffer of 1,024 is passed in about
-// 1,540 clocks.
+// or the expired front drains it. A trigger every 100 clocks with WINDOW 32
+// matches 32 % of the hits, more than the link's 0.23 hits per clock, so a
+// matched head waits for room and the head is decided at about 0.72 hits
+// per clock, below the reads. A full buffer is then passed in about 1,420
+// clocks, and hits read at most 324 clocks old never expire.
+bit periodic_on = 1'b0;
+
 task automatic test_buffer_full();
   longint value[CNT_N];
   start();
@@ -344,14 +347,17 @@ task automatic test_buffer_full();
   set_ctrl(1'b1, 1'b0);
 
   // short EoCs, so that hits are read young
-  eoc_depth    = 2;
-  hit_rate     = 1.2;
-  trigger_rate = 0.005;
-  age_on       = 1'b1;
+  eoc_depth = 2;
+  hit_rate  = 1.2;
   figures_start();
   full_watch = 1'b1;
+  periodic_on = 1'b1;
   fork
     watch_full();
+    while (periodic_on) begin
+      u_trigger.at(cycle + 1);
+      repeat (100) @(negedge clk);
+    end
   join_none
   repeat (run_clocks(20000)) @(negedge clk);
   full_watch = 1'b0;
@@ -362,8 +368,9 @@ task automatic test_buffer_full();
   repeat (500) @(negedge clk);
   set_ctrl(1'b1, 1'b0);
   repeat (3000) @(negedge clk);
-  hit_rate  = 0.0;
-  eoc_depth = E_DEPTH;
+  periodic_on = 1'b0;
+  hit_rate    = 0.0;
+  eoc_depth   = E_DEPTH;
   drain(400000);
   check_counters("buffer_full", value);
   check(full_longest > 2048, $sformatf("buffer_full: buffer full for %0d clocks", full_longest));

@@ -158,7 +158,6 @@ task automatic overload_run(input bit mode, input string what);
     else configure(1'b0, LATENCY_RESET, WINDOW_MAX, (phase == 0) ? AGE_LIMIT_RESET : AGE_LIMIT_MAX);
     clear_counters();
     set_ctrl(1'b1, mode);
-    age_on       = 1'b1;
     eoc_depth    = 2;
     hit_rate     = 1.5;
     trigger_rate = mode ? 0.0 : 10.0e6 / 125.0e6;
@@ -214,7 +213,6 @@ task automatic test_expiry();
   configure(1'b1, LATENCY_RESET, WINDOW_RESET, AGE_LIMIT_MAX);
   reg_write(R_FRAME_MAX, 1);
   set_ctrl(1'b1, 1'b1);
-  age_on   = 1'b1;
   hit_rate = 1.2;
   full_watch = 1'b1;
   fork
