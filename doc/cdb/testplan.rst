@@ -174,9 +174,10 @@ pair_enable           PAIR_ENABLE words rewritten at random under load, all pair
                       off for 3,000 clocks and on again; masked hits counted, no
                       hit sent that was read older than AGE_LIMIT
 buffer_full           Triggered at LATENCY 511, WINDOW 32, AGE_LIMIT 2047, 1.2     HB-03
-                      hits per clock, triggers at 0.64 MHz so that about 15 % of
-                      hits match; buffer full for more than 2,048 clocks with no
-                      expiry, ENABLE cleared and set again while full
+                      hits per clock, a trigger every 100 clocks so that 32 % of
+                      hits match, more than the link takes; buffer full for more
+                      than 2,048 clocks with no expiry, ENABLE cleared and set
+                      again while full
 ts_reset              TS_RESET under full traffic in both modes, each with a frame
                       on the wire and a read in flight, and two pulses 3 to 40
                       clocks apart; FLUSHED counted
@@ -230,8 +231,8 @@ it was disabled                               read and dropped, twelve later one
 --------
 
 The results below are those of ``make cdb-test`` with seed 1 on the
-testbench of commit 9c50412 and the RTL of commit 7decc4f. It took 14.7
-minutes on two cores. The register header check passed with 47 values.
+testbench of commit 4a3e750 and the RTL of commit 7decc4f. It took 16.1
+minutes on two cores of a shared machine. The register header check passed with 47 values.
 The only failed runs are those of ``overload_triggered``, which misses the
 Overload target at the reset AGE_LIMIT (section 6.2) while every model and
 testbench check passes. It stays in the suite as a known issue.
@@ -305,7 +306,7 @@ Oldest sent hit at its frame's end     AGE_LIMIT + B_F    696 of 696 (496),     
                                                           FRAME_MAX 16), 2,337  expiry
                                                           of 2,337 (FRAME_MAX
                                                           1)
-Buffer full                            more than 2,048    7,680 clocks, 371     buffer_full
+Buffer full                            more than 2,048    17,432 clocks, 5,183  buffer_full
                                        clocks             OVERFLOW, no EXPIRED
 Keepalive frame spacing on an idle     IDLE_FRAME         256, 5, 37, 500 and   keepalive
 link                                                      3,000 at IDLE_FRAME
@@ -348,7 +349,12 @@ and the test reports the peak instead of checking it.
 ---------------
 
 Seeds 2 and 3 of triggered, triggerless, corners and ts_reset passed in
-Verilator on the RTL of commit 7decc4f. The triggered load sent 1,111 of
+Verilator on the RTL of commit 7decc4f, and seeds 2 and 3 of every test
+passed in the four-state simulator apart from ``overload_triggered`` (the
+known issue) and ``buffer_full``. Its Poisson triggers matched fewer hits
+than the link takes at those seeds, so the buffer never filled, and the
+test now fires a trigger every 100 clocks; it then passes at seeds 1 to 3
+with the buffer full for more than 17,000 clocks. The triggered load sent 1,111 of
 1,111 and 1,143 of 1,143 hits in a window and none outside, with a
 latency of at most 81 and 96 clocks. The triggerless load had a latency
 of at most 163 and 159 clocks (3 and 0 hits above 160) at a link use of
@@ -359,9 +365,11 @@ of at most 163 and 159 clocks (3 and 0 hits above 160) at a link use of
 
 The following were not run for this plan. Line and branch coverage of
 ``rtl/cdb``, formal proofs, mutants, the synthesized netlist and layout come
-after the block is complete and are not part of it. ``make cdb-test`` runs
-seed 1 only; seeds 2 and 3 of triggered, triggerless, corners and ts_reset
-were run by hand in Verilator (section 6.3), and no other seed. The
+after the block is complete and are not part of it. The testbench defines
+no cover points of its own, and the cover points of the unit checkers were
+not collected. ``make cdb-test`` runs
+seed 1 only; seeds 2 and 3 were run by hand (section 6.3), and no other
+seed. The
 four-state simulator starts from a random state in five tests only, and
 from unknown values in the others. The chained test with the sorter has a
 plan of its own and is not counted here.
