@@ -354,7 +354,10 @@ passed in the four-state simulator apart from ``overload_triggered`` (the
 known issue) and ``buffer_full``. Its Poisson triggers matched fewer hits
 than the link takes at those seeds, so the buffer never filled, and the
 test now fires a trigger every 100 clocks; it then passes at seeds 1 to 3
-with the buffer full for more than 17,000 clocks. The triggered load sent 1,111 of
+with the buffer full for more than 17,000 clocks. On the testbench of
+commit 4a3e750, seeds 4 and 5 of every test passed in the four-state
+simulator apart from ``overload_triggered``, whose link was busy 0.932 and
+0.948 of the clocks at AGE_LIMIT 496. The triggered load sent 1,111 of
 1,111 and 1,143 of 1,143 hits in a window and none outside, with a
 latency of at most 81 and 96 clocks. The triggerless load had a latency
 of at most 163 and 159 clocks (3 and 0 hits above 160) at a link use of
@@ -368,7 +371,7 @@ The following were not run for this plan. Line and branch coverage of
 after the block is complete and are not part of it. The testbench defines
 no cover points of its own, and the cover points of the unit checkers were
 not collected. ``make cdb-test`` runs
-seed 1 only; seeds 2 and 3 were run by hand (section 6.3), and no other
+seed 1 only; seeds 2 to 5 were run by hand (section 6.3), and no other
 seed. The
 four-state simulator starts from a random state in five tests only, and
 from unknown values in the others. The chained test with the sorter has a
