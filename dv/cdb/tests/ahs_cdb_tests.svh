@@ -512,6 +512,12 @@ task automatic test_regs();
   reg_write(R_LATENCY, 300, 1);
   reg_write(R_WINDOW, 8, 1);
   reg_write(R_AGE_LIMIT, 1500, 1);
+
+  // reads answer OKAY while the write rules refuse
+  reg_expect(R_CTRL, 32'h1, '1, "CTRL read while enabled");
+  reg_expect(R_LATENCY, LATENCY_RESET, '1, "LATENCY read while enabled");
+  reg_expect(R_WINDOW, WINDOW_RESET, '1, "WINDOW read while enabled");
+  reg_expect(R_AGE_LIMIT, AGE_LIMIT_RESET, '1, "AGE_LIMIT read while enabled");
   reg_write(R_FRAME_MAX, 8);
   reg_expect(R_FRAME_MAX, 8, '1, "FRAME_MAX written while enabled");
   set_ctrl(1'b0, 1'b0);
