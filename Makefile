@@ -379,7 +379,8 @@ tf-seeds: $(TF_SEED_LOGS)
 	  echo "seed $$seed: held off $$($(call tf_figure,rate: .*held off \([0-9.]*\) %.*,$$rate)) %," \
 	    "backlog $$($(call tf_figure,rate: backlog \([0-9]*\) clocks.*,$$rate)) clocks," \
 	    "worst latency $$($(call tf_figure,rate: latency .* worst \([0-9]*\) clocks.*,$$rate)) clocks," \
-	    "$$($(call tf_figure,rate: .*clocks.* \([0-9.]*\) candidates per clock,$$rate)) candidates per clock;" \
+	    "$$($(call tf_figure,rate: .*clocks.* \([0-9.]*\) candidates per clock,$$rate)) candidates per clock," \
+	    "$$($(call tf_figure,rate: longest run of track beats on consecutive clocks \([0-9]*\).*,$$rate)) track beats on consecutive clocks;" \
 	    "found $$($(call tf_figure,efficiency: .* found$(comma) \([0-9.]*\) %.*,$$plain)) %" \
 	    "($$($(call tf_figure,efficiency: \([0-9]* of [0-9]*\) generated.*,$$plain)))," \
 	    "with noise $$($(call tf_figure,efficiency_noise: .* found$(comma) \([0-9.]*\) %.*,$$noise)) %" \

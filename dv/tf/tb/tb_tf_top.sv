@@ -164,6 +164,17 @@ module tb_tf_top;
     if (!ctrl_enable) model.enable_break = 1'b1;
   end
 
+  // Track beats on consecutive clocks. With the output always ready the FIFO
+  // holds no backlog, so a run of n beats left the fit in n clocks.
+  longint track_run;
+  longint track_run_max;
+
+  always @(posedge clk) begin
+    if (m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1 && m_axis_tuser === 2'd0) track_run++;
+    else track_run = 0;
+    if (sink_ready_prob >= 1.0 && !sink_stall && track_run > track_run_max) track_run_max = track_run;
+  end
+
   // No port takes or offers a transfer while the reset pin is low, nor at the
   // first two edges after it rises, which the synchronizer still holds. The
   // first edge of a run is skipped, because a flop that starts at a random

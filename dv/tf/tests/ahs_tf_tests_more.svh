@@ -230,6 +230,7 @@ task automatic test_rate(input bit target);
   gap_sum0       = header_gap_sum;
   src_late_max   = 0;
   latency_max    = 0;
+  track_run_max  = 0;
   latency_sum    = 0;
   stream(st);
   wait_source(st.buckets * 40);
@@ -250,6 +251,8 @@ task automatic test_rate(input bit target);
            real'(seeds_total - seeds0) / steps + 2.0, real'(cands_total - cands0) / steps + 2.0);
   $display("rate: per step, %0.2f matching inner hits of seeds with a pair, each narrowed in one clock",
            real'(narrowed_total - narrowed0) / steps);
+  $display("rate: longest run of track beats on consecutive clocks %0d, each from a candidate the fit took in its clock",
+           track_run_max);
   $display("rate: per step at the output, %0.2f clocks from packet header to trailer, %0.2f clocks between headers",
            real'(span_sum - span0) / steps, real'(header_gap_sum - gap_sum0) / real'(header_gaps - gaps0));
   settle("rate");
