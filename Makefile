@@ -631,7 +631,9 @@ CHAIN_RANDOM_TESTS := chain chain_reset
 CHAIN_KNOWN_FAIL :=
 
 CHAIN_SIM        = $(BUILD)/chain
-CHAIN_SOURCES    = $(shell cat $(RTL_F) $(TF_RTL_F) $(CHAIN_F) | grep -v '^+') $(SVA) $(TF_SVA) $(MACRO_MODEL)
+CHAIN_INCLUDES   := dv/chain/ahs_chain_sorter.svh
+CHAIN_SOURCES    = $(shell cat $(RTL_F) $(TF_RTL_F) $(CHAIN_F) | grep -v '^+') $(SVA) $(TF_SVA) $(MACRO_MODEL) \
+                   $(CHAIN_INCLUDES)
 CHAIN_VERILATED  = $(CHAIN_SIM)/verilator/Vtb_chain
 
 .PHONY: chain-test
@@ -673,7 +675,7 @@ CHAIN_CDB_KNOWN_FAIL :=
 
 CHAIN_CDB_SIM       = $(BUILD)/chain_cdb
 CHAIN_CDB_SOURCES   = $(shell cat $(RTL_F) $(CDB_RTL_F) $(CHAIN_CDB_F) | grep -v '^+') $(SVA) $(CDB_SVA) \
-                      $(MACRO_MODEL) $(CDB_MACRO_MODEL)
+                      $(MACRO_MODEL) $(CDB_MACRO_MODEL) $(CHAIN_INCLUDES)
 CHAIN_CDB_VERILATED = $(CHAIN_CDB_SIM)/verilator/Vtb_chain_cdb
 
 .PHONY: chain-cdb-test

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/chain
 dv/tb/ahs_tb_pkg.sv
 dv/model/ahs_model_pkg.sv
 dv/cdb/model/ahs_cdb_model_pkg.sv

@@ -29,6 +29,11 @@ module tb_chain_cdb;
   localparam real TRIG_HITS_PER_TICK = 0.64;
   localparam real TRIGGERS_PER_TICK  = 0.008;
 
+  // The blocks drive the first links, link models the rest
+  localparam int  BFM_FIRST_LINK      = BLOCKS;
+  localparam bit  SORTER_BACKPRESSURE = 1'b0;
+  localparam int  WATCHDOG_US_DEFAULT = 400;
+
   // Clocks from a pixel hit to its EoC, up to the specification's T_COL,
   // and hits an EoC holds
   localparam int  PIXEL_DELAY_MAX    = 64;
@@ -55,6 +60,9 @@ module tb_chain_cdb;
   logic sort_rst_n = 1'b1;
   logic cdb_rst_n = 1'b1;
 
+  // The sorter's sort-domain pin is sort_rst_n itself
+  wire  sorter_sort_rst_n = sort_rst_n;
+
   always #(LINK_HALF) link_clk = ~link_clk;
   always #(SORT_HALF) sort_clk = ~sort_clk;
 
@@ -66,116 +74,23 @@ module tb_chain_cdb;
     cdb_rst_n  = 1'b0;
   end
 
-  // ==========================================================================
-  // Sorter
-  // ==========================================================================
-  logic [8*LINKS-1:0] phy_data;
-  logic [  LINKS-1:0] phy_k;
-  logic [  LINKS-1:0] phy_code_err;
-  logic [  LINKS-1:0] phy_disp_err;
-  logic               run_cmd_valid = 1'b0;
-  logic               run_cmd_ready;
-  logic [        1:0] run_cmd = 2'd0;
-  logic               run_active;
-  logic               sort_psel;
-  logic               sort_penable;
-  logic               sort_pwrite;
-  logic [       11:0] sort_paddr;
-  logic [       31:0] sort_pwdata;
-  logic [        3:0] sort_pstrb;
-  logic [        2:0] sort_pprot;
-  logic [       31:0] sort_prdata;
-  logic               sort_pready;
-  logic               sort_pslverr;
-  logic               m_axis_tvalid;
-  logic               m_axis_tready;
-  logic [      255:0] m_axis_tdata;
-  logic [       31:0] m_axis_tkeep;
-  logic               m_axis_tlast;
-  logic [        1:0] m_axis_tuser;
-
-  ahs_top #(
-      .LINKS  (LINKS),
-      .BANKS  (BANKS),
-      .BUCKETS(BUCKETS),
-      .SLOTS  (SLOTS)
-  ) u_sorter (
-      .link_clk     (link_clk),
-      .link_rst_n   (link_rst_n),
-      .phy_data     (phy_data),
-      .phy_k        (phy_k),
-      .phy_code_err (phy_code_err),
-      .phy_disp_err (phy_disp_err),
-      .run_cmd_valid(run_cmd_valid),
-      .run_cmd_ready(run_cmd_ready),
-      .run_cmd      (run_cmd),
-      .run_active   (run_active),
-      .sort_clk     (sort_clk),
-      .sort_rst_n   (sort_rst_n),
-      .apb_psel     (sort_psel),
-      .apb_penable  (sort_penable),
-      .apb_pwrite   (sort_pwrite),
-      .apb_paddr    (sort_paddr),
-      .apb_pwdata   (sort_pwdata),
-      .apb_pstrb    (sort_pstrb),
-      .apb_pprot    (sort_pprot),
-      .apb_prdata   (sort_prdata),
-      .apb_pready   (sort_pready),
-      .apb_pslverr  (sort_pslverr),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tkeep (m_axis_tkeep),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tuser (m_axis_tuser)
-  );
+`include "ahs_chain_sorter.svh"
 
   // ==========================================================================
-  // Sorter-side models
+  // Sorter output
   // ==========================================================================
-  longint seed;
-  string  test_name;
-
-  for (genvar l = BLOCKS; l < LINKS; l++) begin : g_link
-    ahs_link_bfm #(
-        .LINK(l)
-    ) u_bfm (
-        .clk         (link_clk),
-        .rst_n       (link_rst_n),
-        .seed        (seed),
-        .phy_data    (phy_data[8*l+:8]),
-        .phy_k       (phy_k[l]),
-        .phy_code_err(phy_code_err[l]),
-        .phy_disp_err(phy_disp_err[l])
-    );
-  end
-
-  ahs_apb_master u_sort_apb (
-      .clk    (sort_clk),
-      .psel   (sort_psel),
-      .penable(sort_penable),
-      .pwrite (sort_pwrite),
-      .paddr  (sort_paddr),
-      .pwdata (sort_pwdata),
-      .pstrb  (sort_pstrb),
-      .pprot  (sort_pprot),
-      .prdata (sort_prdata),
-      .pready (sort_pready),
-      .pslverr(sort_pslverr)
-  );
-
   ahs_axis_sink #(
       .LINKS(LINKS)
   ) u_sink (
       .clk      (sort_clk),
       .rst_pin_n(sort_rst_n),
       .seed     (seed),
-      .tvalid   (m_axis_tvalid),
-      .tready   (m_axis_tready),
-      .tdata    (m_axis_tdata),
-      .tkeep    (m_axis_tkeep),
-      .tlast    (m_axis_tlast),
-      .tuser    (m_axis_tuser)
+      .tvalid   (slice_tvalid),
+      .tready   (slice_tready),
+      .tdata    (slice_tdata),
+      .tkeep    (slice_tkeep),
+      .tlast    (slice_tlast),
+      .tuser    (slice_tuser)
   );
 
   // ==========================================================================
@@ -597,33 +512,8 @@ module tb_chain_cdb;
   end
 
   // ==========================================================================
-  // Watchdog
-  // ==========================================================================
-  longint watchdog_us;
-
-  initial begin
-    if (!$value$plusargs("WATCHDOG_US=%d", watchdog_us)) watchdog_us = 400;
-    #(watchdog_us * 1000 * 1000);
-    $display("[%0t] watchdog: test %s did not finish in %0d us", $time, test_name, watchdog_us);
-    $display("%0d passed, %0d failed", checks_passed, checks_failed + 1);
-    $fatal(1, "watchdog expired");
-  end
-
-  // ==========================================================================
   // Register access
   // ==========================================================================
-  task automatic sort_write(input bit [11:0] addr, input bit [31:0] data);
-    bit err;
-    u_sort_apb.apb_write(addr, data, err);
-    check(!err, $sformatf("sorter write 0x%03x answered PSLVERR", addr));
-  endtask
-
-  task automatic sort_read(input bit [11:0] addr, output bit [31:0] data);
-    bit err;
-    u_sort_apb.apb_read(addr, data, err);
-    check(!err, $sformatf("sorter read 0x%03x answered PSLVERR", addr));
-  endtask
-
   // Every access of a block goes to its model with the edge that ends it
   task automatic cdb_write(input int b, input bit [11:0] addr, input bit [31:0] data, input bit expect_err = 1'b0);
     bit err;
@@ -645,42 +535,6 @@ module tb_chain_cdb;
   // ==========================================================================
   // Sorter set-up and run control
   // ==========================================================================
-  task automatic defaults();
-    cfg_links        = LINKS;
-    cfg_banks        = BANKS;
-    cfg_buckets      = BUCKETS;
-    cfg_slots        = SLOTS;
-    cfg_lateness     = (4 * BUCKETS - 36 < LATENESS) ? 4 * BUCKETS - 36 : LATENESS;
-    cfg_quota        = SLOTS / 2;
-    cfg_lock_frames  = 2;
-    cfg_wild_links   = '0;
-    cfg_backpressure = 1'b0;
-    for (int l = 0; l < 16; l++) begin
-      cfg_col_min[l]      = 8'd0;
-      cfg_col_max[l]      = 8'd255;
-      cfg_row_min[l]      = 8'd0;
-      cfg_row_max[l]      = 8'd255;
-      for (int e = 0; e < 16; e++) cfg_mask[l][e] = '0;
-      bfm_rate[l]         = 0.0;
-      bfm_late_max[l]     = 0;
-      bfm_wait[l]         = 60;
-      bfm_gen[l]          = 1'b0;
-      bfm_babble[l]       = 1'b0;
-      bfm_crc_rate[l]     = 0.0;
-      bfm_jump_rate[l]    = 0.0;
-      bfm_sym_rate[l]     = 0.0;
-      bfm_trunc_rate[l]   = 0.0;
-      bfm_epoch_rate[l]   = 0.0;
-      bfm_lol_rate[l]     = 0.0;
-      bfm_hold[l]         = 1'b0;
-      bfm_flush[l]        = 1'b0;
-      bfm_next_fault[l]   = FAULT_NONE;
-      bfm_empty_frames[l] = 0;
-    end
-    axis_ready_prob = 1.0;
-    axis_stall      = 1'b0;
-  endtask
-
   // Both domains of the sorter and every block, released together
   task automatic reset_all();
     if ($time < 2) #2;
@@ -696,27 +550,10 @@ module tb_chain_cdb;
     repeat (8) @(posedge link_clk);
   endtask
 
-  bit cmd_busy_q;
-  bit ready_low_q;
-
-  always @(posedge link_clk) begin
-    bit busy;
-    bit low;
-    busy = (run_cmd_ready !== 1'b1) && link_rst_n && sort_rst_n;
-    if (busy && !cmd_busy_q) cmd_busy_from.push_back(link_edge_at($time));
-    if (!busy && cmd_busy_q) cmd_busy_to.push_back(link_edge_at($time));
-    cmd_busy_q = busy;
-    low = (run_cmd_ready !== 1'b1);
-    if (low && !ready_low_q) ready_low_from.push_back(link_edge_at($time));
-    if (!low && ready_low_q) ready_low_to.push_back(link_edge_at($time));
-    ready_low_q = low;
-  end
-
-  // Offers a command stop_at it is accepted. A TS_RESET goes to the blocks'
+  // Offers a command until it is accepted. A TS_RESET goes to the blocks'
   // pins at once, so the command is offered only while run_cmd_ready is
   // high and its acceptance edge is known.
   task automatic run_command(input bit [1:0] code);
-    cmd_rec_t c;
     int       waited;
     bit       to_blocks;
     to_blocks = (code == AHS_CMD_TS_RESET);
@@ -740,30 +577,10 @@ module tb_chain_cdb;
     run_cmd       = code;
     @(posedge link_clk);
     check(run_cmd_ready === 1'b1, $sformatf("run command %0d not accepted at the first edge", code));
-    c.at_edge = link_edge_at($time);
-    c.code    = int'(code);
-    cmd_log.push_back(c);
-    if (code == AHS_CMD_TS_RESET) begin
-      epoch_new(c.at_edge, ~epoch_bit_of[epoch_now()], 1'b1);
-      hdr_epochs.push_back(epoch_now());
-    end
-    if (code == AHS_CMD_RUN_START) seq_relax = 1'b1;
-    @(negedge link_clk);
-    run_cmd_valid = 1'b0;
-    run_cmd       = 2'd0;
+    command_taken(code);
   endtask
 
-  task automatic wait_cmd_done();
-    int waited;
-    waited = 0;
-    while (run_cmd_ready !== 1'b1 && waited < 100000) begin
-      @(posedge link_clk);
-      waited++;
-    end
-    check(run_cmd_ready === 1'b1, "run_cmd_ready did not return after a command");
-  endtask
-
-  // Link models send empty frames, the blocks their keepalive frames, stop_at
+  // Link models send empty frames, the blocks their keepalive frames, until
   // every receiver is locked
   task automatic lock_links();
     int        waited;
@@ -900,35 +717,6 @@ module tb_chain_cdb;
                               block_sent_hit.size()));
   endtask
 
-  // ==========================================================================
-  // Sorter statistics against its model
-  // ==========================================================================
-  task automatic check_sorter_stats();
-    bit [31:0] v[16];
-    longint    sort_sum;
-    for (int l = 0; l < LINKS; l++) begin
-      for (int c = 0; c < 16; c++) sort_read(12'(AHS_REG_STAT_BASE + 64 * l + 4 * c), v[c]);
-      sort_sum = 0;
-      for (int c = 9; c < 16; c++) sort_sum += v[c];
-      check(longint'(v[0]) - v[1] - v[2] - v[3] - v[4] == sort_sum,
-            $sformatf("link %0d: HITS_IN %0d less link drops differs from the sort counters' sum %0d", l, v[0],
-                      sort_sum));
-      for (int c = 0; c < 9; c++) begin
-        if (c == 6) continue;
-        check(v[c] >= link_lo[l][c] && v[c] <= link_hi[l][c],
-              $sformatf("link %0d counter %0d is %0d, model %0d to %0d", l, c, v[c], link_lo[l][c], link_hi[l][c]));
-      end
-      check(longint'(v[6]) == bfm_symbols[l], $sformatf("link %0d SYMBOL %0d, sent %0d", l, v[6], bfm_symbols[l]));
-      check(longint'(v[15]) == out_per_link_rst[l],
-            $sformatf("link %0d STORED %0d, output %0d", l, v[15], out_per_link_rst[l]));
-      for (int c = 9; c < 15; c++) begin
-        check(v[c] >= sort_lo[l][c-9] && v[c] <= sort_hi[l][c-9],
-              $sformatf("link %0d counter %0d is %0d, model %0d to %0d", l, c, v[c], sort_lo[l][c-9],
-                        sort_hi[l][c-9]));
-      end
-    end
-  endtask
-
   task automatic run_model();
     int fails;
     predict();
@@ -941,13 +729,11 @@ module tb_chain_cdb;
   // The chained run
   // ==========================================================================
   task automatic test_chain_cdb(input bit triggered, input int ts_resets);
-    int     traffic_us;
-    longint waited;
-    bit [31:0] value;
+    int traffic_us;
 
     // Triggers select about one hit in thirty, so the triggered runs are longer
     if (!$value$plusargs("TRAFFIC_US=%d", traffic_us)) traffic_us = triggered ? 48 : 24;
-    defaults();
+    sorter_defaults();
     reset_all();
 
     // Blocks at their reset values, in the mode of the test
@@ -956,15 +742,7 @@ module tb_chain_cdb;
       cdb_write(b, CDB_REG_CTRL, {30'd0, !triggered, 1'b1});
     end
 
-    // Sorter as in use case 1
-    sort_write(AHS_REG_LATENESS, LATENESS);
-    cfg_lateness = LATENESS;
-    lock_links();
-    run_command(AHS_CMD_TS_RESET);
-    wait_cmd_done();
-    run_command(AHS_CMD_RUN_START);
-    wait_cmd_done();
-    check(run_active === 1'b1, "run_active not set after RUN_START");
+    sorter_start();
 
     // Hits on every link, and triggers at the blocks
     for (int l = BLOCKS; l < LINKS; l++) begin
@@ -993,28 +771,18 @@ module tb_chain_cdb;
     repeat (200) @(posedge link_clk);
     check_blocks();
 
-    run_command(AHS_CMD_DRAIN);
-    waited = 0;
-    while (run_active === 1'b1 && waited < 200000) begin
-      @(posedge link_clk);
-      waited++;
-    end
-    check(run_active === 1'b0, "run_active still set after DRAIN");
+    sorter_drain(200000);
     repeat (2000) @(posedge link_clk);
 
     run_model();
     check_sorter_stats();
     check_block_hits();
-    sort_read(AHS_REG_STATUS, value);
-    check(value[AHS_STATUS_RUNNING] == 1'b0, "sorter still running after DRAIN");
+    check_sorter_stopped();
     for (int b = 0; b < BLOCKS; b++) check(hits_sent[b] > 0, $sformatf("block %0d sent no hit", b));
   endtask
 
   initial begin
-    longint s;
-    if (!$value$plusargs("SEED=%d", s)) s = 1;
-    seed = s;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "chain_cdb";
+    test_args("chain_cdb");
     for (int b = 0; b < BLOCKS; b++) cdb[b] = new($sformatf("block %0d", b), PAIRS, DEPTH);
     epoch_new(0, 1'b0, 1'b0);
     hdr_epochs.push_back(0);
@@ -1027,9 +795,7 @@ module tb_chain_cdb;
       "chain_cdb_trig_ts_reset": test_chain_cdb(1'b1, 2);
       default:              check(1'b0, $sformatf("no test named %s", test_name));
     endcase
-    $display("%0d passed, %0d failed", checks_passed, checks_failed);
-    if (checks_failed > 0) $fatal(1, "test %s failed", test_name);
-    $finish;
+    finish_test();
   end
 
 endmodule
