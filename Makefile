@@ -572,7 +572,18 @@ $(CDB_END_DIR)/%/Vtb_cdb_top: $(CDB_RTL_F) $(CDB_TB_F) $(CDB_SOURCES)
 
 cdb-test-builds: $(CDB_VERILATED) $(CDB_END_BINS)
 
-cdb-test: cdb-test-header cdb-test-top cdb-test-random cdb-test-ends
+cdb-test: cdb-test-header cdb-test-top cdb-test-random cdb-test-ends cdb-test-unit
+
+# Unit testbenches of the EoC reader with the trigger unit, and of the buffer
+# with its RAM wrapper and the framer, in both simulators
+CDB_UNITS := cdb_read:dv/cdb/unit/read/read.f:tb_cdb_read cdb_buffer:dv/cdb/unit/buffer/buffer.f:tb_cdb_buffer
+$(foreach unit,$(CDB_UNITS),$(eval $(call unit_rules,$(call unit_field,$(unit),1),$(call unit_field,$(unit),2),$(call unit_field,$(unit),3))))
+CDB_UNIT_RUNS = $(foreach unit,$(CDB_UNITS),$(BUILD)/unit/$(call unit_field,$(unit),1).sim.log \
+                                            $(BUILD)/unit/$(call unit_field,$(unit),1).verilator.log)
+
+.PHONY: cdb-test-unit
+cdb-test-unit: $(CDB_UNIT_RUNS)
+	@$(summary) cdb-test-unit $(addsuffix .verdict,$^)
 
 CDB_LOGS        = $(CDB_SIM)/sim/logs
 CDB_TOP_RUNS    = $(foreach test,$(CDB_TESTS),$(CDB_LOGS)/$(test).verilator.log $(CDB_LOGS)/$(test).sim.log)

@@ -464,6 +464,8 @@ module tb_cdb_read #(
             errors = errors + 1;
             $display("ERROR triggers %0d counted %0d", trigger_count, triggers_seen);
         end
+        // every return's outcome, every ring lookup and the three totals
+        $display("%0d passed, %0d failed", outcomes + lookups + 3 - errors, errors);
         if (errors == 0) begin
             $display("PASS tb_cdb_read");
         end else begin
