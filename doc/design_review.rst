@@ -21,7 +21,8 @@ Its findings are TF-01 to TF-05 in section 3. A three-slot build of the
 hit store held its input off 21 % of clocks at the use-case-1 load, so the
 plan moved to four bucket slots per layer and gained an efficiency target
 with noise. That change was reviewed in the same way, and its findings are
-TF-06 to TF-10.
+TF-06 to TF-10. The pair cut ahead of the fit was reviewed in the same way
+before its RTL, and its findings are TF-11 to TF-15.
 
 2 Findings
 ==========
@@ -375,6 +376,53 @@ those of ``make tf-test``.
        values.
      - efficiency and efficiency_noise (3,100 buckets each, at least 3,000
        tracks), rate_target at the reset CAND_MAX
+   * - TF-11
+     - The choice of a second narrowing lane rested on a replay of the rate
+       load, and an earlier replay gave 114 clocks where the RTL measured
+       138. At seed 4 the RTL was at 244 clocks and 5.78 % hold-off, so an
+       optimistic replay could pass a design that misses.
+     - high
+     - The replay is first calibrated on the RTL without the cut against the
+       worst latency and hold-off of seeds 1 to 5, with a stated error, and
+       the design must show at most 128 clocks less that error and 5 % at
+       every seed.
+     - Calibration run of the replay in ``dv/tf/probe`` at seeds 1 to 5 and
+       its table in the Track Finder Architecture; rate_target at seeds 1 to
+       5 (make tf-seeds)
+   * - TF-12
+     - After the cut an inner hit keeps zero or one pair, so a step costs its
+       markers plus one clock per matching inner hit. A second fit lane would
+       not shorten that, and two pairs of one inner hit can read one bank.
+     - medium
+     - The budget counts narrowing clocks, markers and scan records apart,
+       and a second narrowing lane is the fallback.
+     - Loop probe runs (make tf-loop) with narrowing clocks per step at
+       seeds 1 to 5; rate reports the matching inner hits narrowed per step
+   * - TF-13
+     - With exact counts every matching inner hit is narrowed after the cap
+       too. At H = 8 a seed with 16 inner hits and no surviving pair costs 16
+       clocks, which breaks the rule that a seed with no candidate costs no
+       clock after the compare, and the progress and exactly-once proofs.
+     - medium
+     - A bound for one record in the specification, and the progress,
+       exactly-once and pair proofs rewritten to it.
+     - make formal with the rewritten proofs; pair_none (seeds of 2 to 2H
+       matching inner hits, every pair cut, against the bound)
+   * - TF-14
+     - Ratios reset to zero with the pair windows active would predict the
+       seed's own position, so software that writes only the link table, as
+       at release 1.0, would lose every low-momentum track with no error.
+     - medium
+     - A ratio of zero turns the cut off for its coordinate.
+     - efficiency, whose pass with the ratios at zero finds every track that
+       the pass with the cut open finds
+   * - TF-15
+     - The trailer beat has no free 16-bit field for a per-step cut count.
+     - low
+     - The cut count is kept in the CUT_PAIRS register only, and the packet
+       format does not change.
+     - pair_count (CUT_PAIRS against the model, pairs equal to candidates,
+       cap drops and pairs cut, a clear in traffic, saturation)
 
 4 Hit Buffer Findings
 =====================

@@ -33,14 +33,16 @@ tf-test         The four targets below
 tf-test-top     Every test of section 4 in the four-state simulator and in
                 Verilator, seed 1
 tf-test-random  Every test again from a random start state of the design in
-                Verilator, and eight of them (smoke, rate, format, epoch,
-                reset, corners, slots_full, slots_reset) also in the
-                four-state simulator
+                Verilator, and ten of them (smoke, rate, format, epoch,
+                reset, corners, slots_full, slots_reset, pair_none,
+                pair_credits) also in the four-state simulator
 tf-test-ends    rate and corners at H = 16 and 64, LINKS = 4 and 16 and
                 OUT_DEPTH = 32 and 128, in both simulators, one Verilator
                 binary per build
 tf-test-unit    The fit unit test of section 9
 chain-test      The chained tests of section 8
+tf-seeds        rate_target, efficiency and efficiency_noise at seeds 1 to 5
+                in Verilator, outside CI, with one line of figures per seed
 =============== ==============================================================
 
 A failing test stays in the suite as a known issue when the Makefile lists
@@ -57,12 +59,21 @@ states and applies the format checks in the order of the specification, so
 it predicts every discarded slice and its format counter. An accepted slice
 becomes a step record with its header fields, the adjacency of section 4.1,
 its stored hits by layer with the capacity H, its store and unused-link
-drops, and a copy of the geometry table. From the records of a step and of
-the step before it, the model forms the seeds, the matches of section 6.1,
-the pairs in the order of section 6.2 with the CAND_MAX cap, the integer fit
-of section 7 and the cuts. It predicts the header, the set of track beats
-and the trailer of every packet bit for bit, and every counter of section
-9.3.
+drops, and a copy of the geometry table and the two ratios. From the
+records of a step and of the step before it, the model forms the seeds, the
+matches of section 6.1, the pairs in the order of section 6.2, the pair cut
+of section 6.3 on every pair, the CAND_MAX cap on the pairs that pass it,
+the integer fit of section 7 and the cuts. It predicts the header, the set
+of track beats and the trailer of every packet bit for bit, and every
+counter of section 9.3, CUT_PAIRS included.
+
+For each step the model also counts the cases of the pair cut that the
+directed tests of section 4 must reach: seeds with two or more matching
+inner hits whose every pair is cut, seeds whose cap falls between two
+candidates of one inner hit, and inner hits of B - 1 under a seed of B - 1
+that keep a pair while an outer hit of B - 1 that passes the cut is masked
+by the exactly-once rule. A directed test builds its slices with the model's
+own functions and sends only those that reach its case.
 
 The model keeps no slot state, because the slots change no packet. The
 slot codes in STATUS bits 9:2 are checked as far as the specification fixes
@@ -83,6 +94,11 @@ exactly the allowed ones:
   write completed before the step's slice header was accepted. The checker
   takes the first set in that range that matches the packet, and later steps
   never go back to an older set.
+* Two settings sets in that range can give the same packet and still cut
+  a different number of pairs, when the pairs that one of them adds are all
+  cut. Only CUT_PAIRS shows the difference, so its expected value is kept
+  as a range over the sets that match, and once a read falls inside the
+  range the model takes the value read.
 * A counter cleared while steps run must read no less than the events of
   steps whose slice header was accepted after the clear, and no more than
   the events of steps whose packet had not left before the clear began.
@@ -126,6 +142,15 @@ track near a bucket edge spans two slices. Noise hits are uniform in link,
 column, row and tick. In builds of fewer than 12 links the links take the
 sensors one of each layer in turn, so that every build sees triplets.
 
+The test geometry of section 12 of the specification includes the two
+ratios of the pair cut (27790 each). The tests that measure targets (rate,
+rate_target, efficiency, efficiency_noise), the pair tests and random write
+them with the geometry table, so the cut is on at its reset windows. The
+other tests leave the ratios at zero, which turns the cut off, so they keep
+the candidates that they were written for. random draws either the test
+ratios (with a chance of three in four) or random ones, and its settings
+writes include the two pair windows.
+
 The use-case-1 load of rate, rate_target and efficiency_noise is one
 generated track and 6.6 noise hits per bucket on average (9.6 hits,
 300 Mhit/s at 32 ns), Poisson in both, with a slice start every 14.4 clocks
@@ -159,21 +184,29 @@ model              Integer fit of the model against the double-precision
                    bounds on about 7,000 generated and random triplets, no
                    design activity
 smoke              Tracks and noise over 30 buckets
-regs               ID, BUILD, reset values, clamps of WT and CAND_MAX, byte
-                   strobes, read-only writes, unmapped addresses (PSLVERR,
-                   zero data), geometry read-back, access timing (write in
-                   one cycle, read in two)
-rate               Use-case-1 load over 1,500 slices. Passes on the model       TF-04,
-                   comparison alone and reports hold-off, backlog, latency,     TF-06,
-                   candidates per clock, scan records and enumerator items      TF-09
-                   per step, and packet span and spacing at the output
+regs               ID, BUILD, reset values (pair windows and ratios             TF-15
+                   included), clamps of WT and CAND_MAX, 16-bit pair windows
+                   and ratios, byte strobes, read-only writes, unmapped
+                   addresses (PSLVERR, zero data), geometry read-back,
+                   access timing (write in one cycle, read in two)
+rate               Use-case-1 load over 1,500 slices with the test ratios.      TF-04,
+                   Passes on the model comparison alone and reports hold-off,   TF-06,
+                   backlog, latency, candidates per clock, scan records,        TF-09,
+                   enumerator items and matching inner hits narrowed per        TF-12
+                   step, and packet span and spacing at the output
 rate_target        The same load and seed as rate. Passes on the targets        TF-04,
                    alone: hold-off at most 5 %, backlog at most 64 clocks,      TF-06,
-                   worst latency at most 128 clocks                             TF-09
-efficiency         3,100 buckets of noise-free tracks, found fraction against   TF-10
-                   99 % on at least 3,000 tracks in the acceptance
-efficiency_noise   3,100 buckets at the use-case-1 load, found fraction         TF-10
-                   against 99 % on at least 3,000 tracks in the acceptance
+                   worst latency at most 128 clocks                             TF-09,
+                                                                                TF-11
+efficiency         3,100 buckets of noise-free tracks at the reset register     TF-10,
+                   values and the test ratios, found fraction against 99 % on   TF-14
+                   at least 3,000 tracks in the acceptance; no generated
+                   track fails the reset pair windows in the model. The same
+                   slices are then sent with the pair windows at 0xFFFF and
+                   again with the ratios at zero, and every track found with
+                   the cut open must be found in both other passes
+efficiency_noise   The same at the use-case-1 load, with the pass with the      TF-10
+                   cut open and without the pass with the ratios at zero
 overload           40 back-to-back slices of 128 hits: exact store and cap
                    drops, no hang
 format             Each malformation twice, stray beats between slices, a       TF-05
@@ -201,8 +234,8 @@ corners            Triplet across the bucket boundary in all eight splits
                    one layer's slot full, the cap in mid-seed at CAND_MAX 3,
                    8 and 15, credits exhausted with the fit pipeline full
 random             Gaps, random backpressure, malformations, stray beats,
-                   skips, settings writes, dirty bits and unused links
-                   together
+                   skips, settings writes (pair windows included), dirty
+                   bits, unused links and test or random ratios together
 slots_full         Four slots in use with two complete slices queued behind a   TF-06
                    long step, three times with the output ready and once with
                    the step held by the output; input stopped while a slice
@@ -238,6 +271,36 @@ saturation         Every counter preloaded to 2^32 - 1 - n (n from 0 to 2) and
                    format kind, cap drops, every rejection cause and tracks,
                    reads 0xFFFFFFFF; again from 2^32 - 65; a clear then
                    counts from zero
+pair_none          One seed with 2, 8, 16 and 24 matching inner hits and H      TF-13
+                   of them, half in B - 1 in three cases, four outer hits in
+                   its window and every pair cut. Each step takes at most
+                   n + CAND_MAX - 1 + 9 clocks longer than the same step
+                   with its outer hits moved out of the time window, which
+                   gives no pair (the bound of section 6.4)
+pair_cap           Seeds at CAND_MAX 2, 3 and 5 whose cap falls between two
+                   candidates of one inner hit, with pairs cut before and
+                   after it, four slices each
+pair_prev          Twelve pairs of adjacent slices with a seed and its inner
+                   hits in B - 1, outer hits in B - 1 that pass the cut and
+                   are masked by the exactly-once rule, and outer hits in B
+                   that pass and fail it
+pair_markers       120 slices back to back, empty ones among seeds of 3 to 12
+                   matching inner hits, first with the output ready and then
+                   at random ready, so that inner hits are narrowed while
+                   markers issue
+pair_credits       Output held three times while six slices of dense
+                   clusters with more candidates than credits arrive, no
+                   beat out while held; then random ready under a stream of
+                   narrowed seeds
+pair_ratio_write   RATIO_PHI and RATIO_Z writes answer PSLVERR and change
+                   nothing while enabled and while a slice drains after a
+                   disable; while idle they take effect with byte strobes,
+                   and the steps after them use the values taken
+pair_count         CUT_PAIRS against the model at the use-case-1 load, at       TF-15
+                   the reset pair windows and at windows changed in traffic;
+                   the pairs of the model equal CANDIDATES, CAP_DROPS and
+                   CUT_PAIRS read back; a clear in traffic within its
+                   bounds; a preload two below the top that saturates
 ================== ============================================================ ========
 
 5 Review Cases
@@ -274,6 +337,16 @@ TF-09   Worst and mean latency at the use-case-1 load against 128 clocks   rate,
                                                                            rate_target
 TF-10   Found fraction without and with noise on at least 3,000 tracks in  efficiency,
         the acceptance each, at the reset register values                  efficiency_noise
+TF-11   Worst latency and hold-off at the use-case-1 load at seeds 1 to 5  rate_target
+        against 128 clocks and 5 %, after the replay's calibration         (make tf-seeds)
+TF-12   Matching inner hits narrowed per step at the use-case-1 load,      rate
+        apart from candidates, markers and scan records
+TF-13   Seeds with up to 2H matching inner hits and every pair cut, held   pair_none
+        to the bound of one record (the proofs are in section 12)
+TF-14   The efficiency load with the ratios at zero finds every track that efficiency
+        the cut open finds
+TF-15   CUT_PAIRS against the model, reset value, clear, saturation and    pair_count,
+        the sum of candidates, cap drops and pairs cut                     regs
 ======= ================================================================== =================
 
 6 Results
@@ -282,98 +355,89 @@ TF-10   Found fraction without and with noise on at least 3,000 tracks in  effic
 6.1 Runs
 --------
 
-The results below are those of ``make tf-test-top``, ``tf-test-random``
-and ``tf-test-ends`` with seed 1 at commit c0493b0, which has the four-slot
-hit store, the input FIFO of sixteen beats and CAND_MAX reset to 15. The
-only failed run is ``rate_target``, which misses the latency target while
-``rate``, on the same load, passes every model check. It stays in the suite
-as a known issue.
+The results below are those of ``make tf-test`` with seed 1 on the RTL
+with the pair cut (commit 6ccce9c) and the tests of commit a4e68d2. Every
+run passes, ``rate_target`` included, so the suite has no known issue.
 
-==================== ============ ======== ======== ===============================
-Target               Simulator    Passed   Failed   Failed runs
-==================== ============ ======== ======== ===============================
-tf-test-top          four-state   26       1        rate_target
-tf-test-top          Verilator    26       1        rate_target
-tf-test-random       Verilator    26       1        rate_target
-tf-test-random       four-state   8        0
+==================== ============ ======== ========
+Target               Simulator    Passed   Failed
+==================== ============ ======== ========
+tf-test-top          four-state   34       0
+tf-test-top          Verilator    34       0
+tf-test-random       Verilator    34       0
+tf-test-random       four-state   10       0
 tf-test-ends         four-state   12       0
 tf-test-ends         Verilator    12       0
-==================== ============ ======== ======== ===============================
+tf-test-unit         both         2        0
+==================== ============ ======== ========
 
-The slot tests of section 4 were written from the specification before the
-four-slot store was committed, and on the three-slot store of commit
-9987dc3 each of slots_full, slots_events, slots_disable, slots_reset,
-slots_backpressure and slots_nonadjacent failed as expected, finding at
-most three slots in use. Before CAND_MAX was reset to 15, efficiency_noise
-failed its target with 95.03 % (2,946 of 3,100).
+The tests of the pair cut were written from the specification, and regs,
+efficiency and pair_none were first run on the RTL without the cut (commit
+279c225), where they failed as expected, because the new registers answer
+PSLVERR there. On that RTL rate_target missed its latency target at every seed, and
+efficiency_noise found 95.03 % (2,946 of 3,100) before CAND_MAX was reset
+to 15.
 
 6.2 Measured figures
 --------------------
 
-The figures below were measured by ``make tf-test-top`` (default build,
-seed 1, commit c0493b0) at the reset register values. Both simulators give
-the same figures, except that the overload run takes one clock more in the
-four-state simulator. Section 10 gives the clocks of each part of the slot
-loop in the same run.
+The figures below are those of seed 1 at the reset register values with the
+test ratios, on the default build with the pair cut (RTL commit 6ccce9c,
+tests commit e412c17). They were measured by ``make tf-seeds`` in Verilator,
+and the runs of ``make tf-test-top`` at commit a4e68d2 give the same
+figures in both simulators (the run of track beats was added later). The release without the pair cut measured a worst latency of
+191 clocks and a hold-off of 1.91 % on the same load (commit c0493b0).
 
 ======================================== ============ ================== ============
 Figure                                   Target       Measured           Test
 ======================================== ============ ================== ============
-Input held off, share of clocks          at most 5 %  1.91 %             rate_target
-Backlog, latest slice start behind its   none, taken  53 clocks          rate_target
+Input held off, share of clocks          at most 5 %  0.00 %             rate_target
+Backlog, latest slice start behind its   none, taken  0 clocks           rate_target
 schedule                                 as at most
                                          64 clocks
-Worst latency, slice trailer in to       128 clocks   191 clocks         rate_target
+Worst latency, slice trailer in to       128 clocks   70 clocks          rate_target
 packet trailer out
-Mean latency                                          63.0 clocks        rate
-Clocks for 1,500 slices                  21,600       21,594             rate
-Candidates per clock                                  0.536              rate
-Scan records per step (seeds and two                  8.44               rate
+Mean latency                                          54.5 clocks        rate_target
+Clocks for 1,500 slices                  21,600       21,594             rate_target
+Candidates per clock                                  0.110              rate_target
+Scan records per step (seeds and two                  8.44               rate_target
 markers)
-Enumerator items per step (candidates                 9.71               rate
+Enumerator items per step (candidates                 3.58               rate_target
 and two markers)
-Packet span at the output, header to                  10.68 clocks       rate
+Matching inner hits narrowed per step                 2.16               rate_target
+Longest run of track beats on            one          13                 rate_target
+consecutive clocks at the output         candidate
+                                         per clock
+Packet span at the output, header to                  7.68 clocks        rate_target
 trailer, mean per step
-Packet header spacing at the output,                  14.41 clocks       rate
+Packet header spacing at the output,                  14.40 clocks       rate_target
 mean
 Generated tracks found, no noise         at least     100.00 % (3,100    efficiency
                                          99 %         of 3,100), loss
                                                       below 0.10 %
-Generated tracks found, use-case-1 load  at least     99.42 % (3,082     efficiency_noise
+Generated tracks found, use-case-1 load  at least     100.00 % (3,100    efficiency_noise
 with noise                               99 %         of 3,100), loss
-                                                      below 0.86 %
-Overload, 40 slices of 128 hits          no hang,     21,633 clocks,     overload
-                                         exact drops  all counts exact
-Overload store drops (inner, middle,                  387, 460, 446      overload
-outer)
-Overload cap drops                                    53,366             overload
+                                                      below 0.10 %
+Pairs removed by the cut, no noise                    4,631              efficiency
+Pairs removed by the cut, with noise                  19,042             efficiency_noise
 ======================================== ============ ================== ============
 
 A loss bound is the upper end of a one-sided 95 % Clopper-Pearson interval
-for the fraction lost. The worst latency falls on step 287 of the run (6
-seeds, 16 candidates), which waits behind a run of steps with many
-candidates, and 20 of the 1,500 steps pass 128 clocks (four-state
-simulator, commit 57433ba). The scan records and enumerator items are
-counted by the model for each step, and the span and spacing are read at
-the output port.
+for the fraction lost. The worst latency falls on step 139 of the run (10
+seeds, 14 candidates, 21 hits), and no step passes 128 clocks. The scan
+records, enumerator items and narrowed inner hits are counted by the model
+for each step, and the span and spacing are read at the output port. The
+tests do not observe the fit's input. With the output always ready the
+output FIFO holds no backlog, so 13 track beats on consecutive clocks left
+the fit in 13 clocks, from candidates that it took on consecutive clocks.
 
-The end builds measure the figures below with ``rate`` (``make
-tf-test-ends``, commit c0493b0, both simulators alike). They bind
-nothing. At LINKS = 4 half of the noise falls on the inner layer, so its
-steps hold more candidates, and at LINKS = 16 a quarter of the noise falls
-on unused links.
-
-=============== ============ ============ ============ ============
-Build           Held off     Backlog      Worst        Mean
-                             (clocks)     latency      latency
-=============== ============ ============ ============ ============
-H = 16          1.91 %       53           191          63.0
-H = 64          1.91 %       53           191          63.0
-LINKS = 4       51.81 %      678          308          111.0
-LINKS = 16      0.42 %       17           163          54.9
-OUT_DEPTH = 32  1.91 %       53           191          63.0
-OUT_DEPTH = 128 1.91 %       53           191          63.0
-=============== ============ ============ ============ ============
+With the pair windows open (0xFFFF each) the same slices lose no track that
+the reset windows find, and with noise they find 3,082 of the 3,100 tracks
+with 405 cap drops, as the release without the cut did, while the reset
+windows find all 3,100 with no cap drop. With the ratios at zero the
+noise-free slices find the same 3,100 tracks as with the cut open. In the
+model none of the generated tracks in the acceptance fails the reset pair
+windows at any seed.
 
 6.3 Reset value of CAND_MAX
 ---------------------------
@@ -395,35 +459,60 @@ CAND_MAX  Found          Found     Loss bound     Candidates   Cap drops
 15        3,082 / 3,100  99.42 %   0.86 %         0.526        405
 ========= ============== ========= ============== ============ ============
 
-Only 15, the largest value the field holds, meets the target, and its loss
-bound leaves little margin below 1 %.
+Only 15, the largest value the field holds, met the target, and its loss
+bound left little margin below 1 %. The sweep predates the pair cut, which
+removes the noise pairs ahead of the cap, so that at the reset windows the
+same test now counts no cap drop at any of seeds 1 to 5 (section 6.4).
 
-6.4 Other seeds
----------------
+6.4 Seeds 1 to 5
+----------------
 
-The tests rate, efficiency and efficiency_noise, and every slot, geometry
-and saturation test, were also run with seeds 2 to 5 in the four-state
-simulator at commit 76b8030, outside the make targets. rate reports the
-same figures as rate_target on the same load. Every run checked every
-packet and counter against the model without a failure.
-The target figures are given below, with seed 1 of section 6.2 for
-comparison.
+``make tf-seeds`` runs rate_target, efficiency and efficiency_noise at
+seeds 1 to 5 in Verilator, at the reset register values with the test
+ratios. Every run passes, and every packet and counter agrees with the
+model. The target figures are given below (RTL commit 6ccce9c, tests
+commit e412c17).
 
-===== =========== ============ ============ ======================== ==============
-Seed  Held off    Worst        Mean         Found with noise         Found without
-                  latency      latency      (loss bound)             noise
-===== =========== ============ ============ ======================== ==============
-1     1.91 %      191          63.0         99.42 % (0.86 %)         100.00 %
-2     3.99 %      182          67.9         99.40 % (0.88 %)         100.00 %
-3     1.97 %      179          59.9         99.24 % (1.07 %)         99.90 %
-4     5.78 %      244          65.7         99.42 % (0.86 %)         100.00 %
-5     5.09 %      177          68.7         99.48 % (0.79 %)         99.97 %
-===== =========== ============ ============ ======================== ==============
+===== ========= ======== ========= ======= ======== ======= ================= =================
+Seed  Held off  Backlog  Worst     Mean    Inner    Beats   Found, no noise   Found with noise
+                         latency   latency hits per in a
+                                           step     run
+===== ========= ======== ========= ======= ======== ======= ================= =================
+1     0.00 %    0        70        54.5    2.16     13      100.00 % (3,100)  100.00 % (3,100)
+2     0.00 %    0        72        54.6    2.26     10      100.00 % (3,155)  100.00 % (3,155)
+3     0.00 %    0        71        54.3    2.02     11      100.00 % (3,037)  100.00 % (3,037)
+4     0.00 %    0        72        54.5    2.15     13      100.00 % (3,104)  100.00 % (3,104)
+5     0.00 %    0        85        54.7    2.13     12      100.00 % (3,091)  100.00 % (3,091)
+===== ========= ======== ========= ======= ======== ======= ================= =================
 
-The hold-off target is met at seeds 1 to 3 and missed at seeds 4 and 5,
-and the latency target is missed at every seed.
-Over the five seeds 15,393 of 15,487 tracks in the acceptance are found
-with noise (99.39 %, loss bound 0.72 %).
+The worst figure of each target over the five seeds is a hold-off of
+0.00 %, no backlog, a worst latency of 85 clocks (seed 5) and a found
+fraction of 100.00 % without and with noise, on 15,487 tracks in the
+acceptance each (loss bound 0.02 %). The latency is in clocks, the inner
+hits are the matching inner hits narrowed per step, and a run is the
+longest run of track beats on consecutive clocks at the output.
+
+The passes with the cut open and with the ratios at zero give the figures
+below. No track found with the cut open is lost at the reset windows at any
+seed, and none found with the cut open is lost with the ratios at zero.
+
+===== ================== ================== ================== ====================
+Seed  Found open, no     Found with the     Found open, with   Cap drops, with
+      noise              ratios at zero     noise              noise, open and
+                                                               reset windows
+===== ================== ================== ================== ====================
+1     3,100 of 3,100     3,100 of 3,100     3,082 of 3,100     405 and 0
+2     3,155 of 3,155     3,155 of 3,155     3,136 of 3,155     355 and 0
+3     3,034 of 3,037     3,034 of 3,037     3,014 of 3,037     495 and 0
+4     3,104 of 3,104     3,104 of 3,104     3,086 of 3,104     339 and 0
+5     3,090 of 3,091     3,090 of 3,091     3,075 of 3,091     436 and 0
+===== ================== ================== ================== ====================
+
+At the release without the pair cut the same seeds held the input off up
+to 5.78 % (seed 4), reached a worst latency of 177 to 244 clocks and found
+99.24 % to 99.48 % with noise (commit 76b8030). The cut removes the pairs of
+noise hits ahead of the cap, so the tracks that the cap used to drop are
+now found.
 
 7 Not Run
 =========
@@ -440,8 +529,18 @@ The following are not covered by the tests above:
   next clock, is run.
 * Values of the slot codes in STATUS other than zero, and their order,
   which the specification leaves free.
-* The slot tests, the saturation and geometry tests and the efficiency
-  tests at the end builds.
+* The slot tests, the saturation and geometry tests, the efficiency tests
+  and the pair tests at the end builds.
+* Seeds 2 to 5 in the four-state simulator. ``make tf-seeds`` runs them in
+  Verilator only, and seed 1 runs in both simulators.
+* The absolute bound of section 6.4 of the specification on one record.
+  pair_none measures the extra clocks of a seed whose pairs are all cut
+  against the same step without pairs at the output, and the bound itself
+  is held by the enumerator's bound checker and the proofs of section 12.
+* The fit's input, which the tests do not observe. The rate of one
+  candidate per clock is shown by track beats that leave on consecutive
+  clocks while the output is always ready (the longest run is reported by
+  rate and rate_target).
 
 8 Chained Test
 ==============
@@ -462,8 +561,8 @@ one APB4 master for each block.
 The sorter is set up as in its use-case-1 test: LATENESS 750, the links
 locked with empty frames, then TS_RESET and RUN_START. Before the run
 starts, the finder is given the test geometry of section 12 of the
-specification and is enabled, with its windows and cuts at their reset
-values.
+specification with its two ratios, so the pair cut is on, and is enabled,
+with its windows and cuts at their reset values.
 
 8.2 Stimulus
 ------------
@@ -544,9 +643,12 @@ Acceptance     Every generated track whose three hits the sorter delivered,
                passes only when the step records checked by the model explain
                it: the triplet alone fails the windows or cuts, one of its
                hits was a store drop, its pair lay beyond CAND_MAX among the
-               pairs of its seed in a step that counted cap drops, or the two
-               steps were not adjacent. In the reset tests a track may also
-               miss when its step was lost at a reset.
+               pairs of its seed that pass the pair cut in a step that
+               counted cap drops, or the two steps were not adjacent. In the
+               reset tests a track may also miss when its step was lost at a
+               reset. A track whose own pair the cut removes fails the test,
+               because the reset pair windows are chosen to keep every
+               generated track.
 ============== ===============================================================
 
 The make target ``chain-test`` builds one Verilator binary and runs the
@@ -557,72 +659,45 @@ last line reports zero failed checks.
 8.4 Results
 -----------
 
-The results below are those of ``make chain-test`` with seed 1 at commit
-a22ee32. Every run passes, and Verilator gives the same figures as the
-four-state simulator. The tests
-``chain`` and ``chain_bp`` see the same traffic, so they differ only in
-the handshakes. The reset tests draw their tracks and noise in a different
-order and so see other traffic.
+The results below are those of ``make chain-test`` with seed 1, with the
+pair cut on at its reset windows (RTL commit 6ccce9c, tests commit
+a4e68d2). Every run passes, and Verilator gives the same figures as the
+four-state simulator. The tests ``chain`` and ``chain_bp`` see the same
+traffic, so they differ only in the handshakes. The reset tests draw their
+tracks and noise in a different order and so see other traffic.
 
-======================================== ============ ============ ============ ============
-Figure                                   chain        chain_bp     chain_reset  chain_reset
-                                                                                _sorter
-======================================== ============ ============ ============ ============
-Checks passed                            48,111       70,929       52,567       36,699
-Hits sent by the links                   4,816        4,816        5,220        4,830
-Slices out of the sorter                 507          507          549          470
-Hits out of the sorter                   4,816        4,816        5,220        2,362
-Packets out of the finder                507          507          541          470
-Tracks checked against double precision  1,419        1,419        1,488        696
-Packets lost at finder resets                                      6
-Generated tracks                         525          525          562          526
-Delivered whole by the sorter            525          525          562          251
-Found by the finder                      523          523          549          251
-Delivered, not found, cap drop           2            2            3            0
-Delivered, not found, step lost at a                               10           0
+======================================== ========= ========= ========= ========= =========
+Figure                                   chain     chain_bp  chain     chain     chain
+                                                             _reset    _reset    _reset
+                                                                       _sorter   _link
+======================================== ========= ========= ========= ========= =========
+Checks passed                            44,440    58,602    48,495    34,473    80,727
+Hits sent by the links                   4,816     4,816     5,231     4,830     11,606
+Slices out of the sorter                 507       507       550       470       944
+Hits out of the sorter                   4,816     4,816     5,231     2,360     8,398
+Packets out of the finder                507       507       542       470       944
+Tracks checked against double precision  846       846       890       400       1,398
+Packets lost at finder resets                                6
+Generated tracks                         525       525       563       526       1,257
+Delivered whole by the sorter            525       525       563       251       864
+Found by the finder                      525       525       553       251       864
+Delivered, not found, step lost at a                         10        0         0
 reset
-Slice beat waiting for the finder,       0.00 %       53.33 %      22.84 %      0.00 %
+Slice beat waiting for the finder,       0.00 %    5.91 %    13.07 %   0.00 %    8.04 %
 share of the clocks of full slices
-======================================== ============ ============ ============ ============
+======================================== ========= ========= ========= ========= =========
 
 The runs of ``chain`` and ``chain_reset`` from a random start state give
-the same figures as those above. At the nominal load with noise and the
-reset CAND_MAX of 15, the chained test finds 523 of the 525 generated
-tracks in the acceptance (99.6 %), and both losses are counted cap drops.
-At the former reset value of 8 it found 499 (95.0 %, commit 347018b). A
+the same figures as those above. At the nominal load with noise the chained
+test finds all 525 generated tracks in the acceptance. Without the pair cut
+it found 523, and both losses were counted cap drops (commit a22ee32). A
 sort-domain reset of the sorter loses the hits that its store holds, so
 half of the hits of ``chain_reset_sorter`` never leave it, and the sorter's
-model accounts for every hit that does.
-
-The test ``chain_reset_link`` was added later and run with seed 1 in both
-simulators (``make chain-test`` targets
-``chain/sim/logs/chain_reset_link.verilator.log`` and ``.sim.log``) on the
-committed RTL of release 1.0, without the pair cut. Both simulators give
-the figures below, and the run passes with 86,860 checks.
-
-=================================================== ============
-Figure                                              chain_reset
-                                                    _link
-=================================================== ============
-Hits sent by the links                              11,820
-Slices out of the sorter                            944
-Hits out of the sorter                              8,414
-Packets out of the finder                           944
-Tracks checked against double precision             2,368
-Generated tracks                                    1,279
-Delivered whole by the sorter                       861
-Found by the finder                                 856
-Delivered, not found, cap drop                      5
-Slice beat waiting for the finder, share of the     11.52 %
-clocks of full slices
-=================================================== ============
-
-Every hit between the receivers and the routers is lost at a link-domain
-reset and counted nowhere, and the hits sent between the reset and the next
-RUN_START are not sorted, so a third of the tracks are not delivered whole.
-The flush after each reset sends the stored slices back to back, which
-holds the sorter's output at the finder's input more often than in
-``chain``.
+model accounts for every hit that does. At a link-domain reset every hit
+between the receivers and the routers is lost and counted nowhere, and the
+hits sent between the reset and the next RUN_START are not sorted, so a
+third of the tracks of ``chain_reset_link`` are not delivered whole. The
+flush after each of its resets sends the stored slices back to back.
 
 8.5 Not Run
 -----------
@@ -823,7 +898,9 @@ in which the enumerator works at one item per clock (its worst step takes 93
 clocks at CAND_MAX 15). The worst latency is set by such a run, and the
 deeper input FIFO, which keeps the hold-off under the target at CAND_MAX 15,
 lets those slices enter earlier and wait inside the block. Section 11 of the
-Track Finder Architecture gives the breakdown of the worst step.
+Track Finder Architecture gives the breakdown of the worst step. These runs
+predate the pair cut, and the architecture's latency budget gives the loop
+with it.
 
 11 Coverage
 ===========
@@ -975,7 +1052,33 @@ and the tests that hit them at seed 1 are listed below.
      - backpressure, corners, counters, efficiency, efficiency_noise and 19 more
    * - c_counter_saturate
      - A 32-bit counter at its maximum meets an event
-     - saturation
+     - pair_count, saturation
+   * - c_cut_seed_no_pair
+     - A seed with several matching inner hits has pairs and no pair passes
+       the pair cut (TF-13)
+     - efficiency, efficiency_noise, pair_count, pair_credits, pair_markers,
+       pair_none, random, rate, rate_target
+   * - c_cut_cap_mid_inner
+     - With the cut on, the cap is reached between two candidates of one
+       inner hit
+     - efficiency, efficiency_noise, pair_cap, pair_count, pair_credits,
+       pair_markers
+   * - c_cut_prev_seed_prev_inner
+     - A seed of B - 1 narrows an inner hit of B - 1, and the cut removes
+       some of its outer hits and keeps others
+     - efficiency, efficiency_noise, pair_count, pair_prev, pair_ratio_write,
+       random, rate, rate_target
+   * - c_cut_narrow_at_marker
+     - With the cut on, an inner hit is narrowed in a clock in which a header
+       or trailer marker issues
+     - efficiency, efficiency_noise, pair_markers, pair_none, rate and 7 more
+   * - c_cut_credit_zero_mid_seed
+     - With the cut on, the credits run out while a seed's narrowed inner hit
+       waits after a pair of the seed issued
+     - pair_credits
+   * - c_ratio_write_refused
+     - A ratio write answers PSLVERR while ENABLE is set
+     - pair_ratio_write
 
 Each of the six format check kinds, each reason that makes a slice not
 adjacent, and each of the eight transitions of each slot is a point of its
@@ -985,12 +1088,11 @@ own, so a kind, reason or slot that no test reaches fails the target.
 ------------
 
 The figures per unit are listed below, as ``make tf-coverage`` reported them
-at seed 1 on the four-slot build at commit 4231dd9. They merge 53 runs:
-the 27 top-level tests and their runs from a random start state, less the
-two runs of ``rate_target``, a known issue that leaves no data, and the fit
-unit test. Every one of the 63 cover points was hit. The APB access logic
-that the register unit shares with the sorter (``rtl/ahs_apb_slave.v``) is
-counted in the sorter's figure.
+at seed 1 on the RTL with the pair cut (commit 6ccce9c) and the tests of
+commit e412c17. They merge 69 runs: the 34 top-level tests, their runs
+from a random start state and the fit unit test. Every one of the 69 cover
+points was hit. The APB access logic that the register unit shares with
+the sorter (``rtl/ahs_apb_slave.v``) is counted in the sorter's figure.
 
 =================== =============== ======== ================ ========
 Unit                Lines hit       Line %   Branches hit     Branch %
@@ -1001,20 +1103,24 @@ ahs_tf_fit_rom      453 of 453      100.0    449 of 449       100.0
 ahs_tf_geom         127 of 127      100.0    47 of 47         100.0
 ahs_tf_hit_store    209 of 209      100.0    87 of 87         100.0
 ahs_tf_mul          12 of 12        100.0    8 of 8           100.0
-ahs_tf_pair_enum    192 of 192      100.0    58 of 59         98.3
+ahs_tf_pair_enum    104 of 104      100.0    36 of 37         97.3
+ahs_tf_pair_lane    50 of 50        100.0    5 of 5           100.0
+ahs_tf_pair_narrow  109 of 109      100.0    43 of 44         97.7
 ahs_tf_recip        12 of 12        100.0    2 of 2           100.0
-ahs_tf_regs         103 of 103      100.0    56 of 56         100.0
+ahs_tf_regs         115 of 115      100.0    64 of 64         100.0
 ahs_tf_rsqrt        25 of 25        100.0    2 of 2           100.0
-ahs_tf_seed_scan    209 of 209      100.0    76 of 76         100.0
+ahs_tf_seed_scan    215 of 215      100.0    84 of 84         100.0
 ahs_tf_slice_rx     135 of 135      100.0    64 of 64         100.0
 ahs_tf_track_out    88 of 88        100.0    27 of 27         100.0
-Total               1684 of 1684    100.0    906 of 908       99.8
+Total               1773 of 1773    100.0    948 of 951       99.7
 =================== =============== ======== ================ ========
 
-The two arms missed are the saturation of a 16-bit trailer count in the
-fit, which only the four-state run of the fit unit test reaches, and the
-saturation of the 16-bit step counts in the enumerator, which only the
-cap-drop count can reach, with more than 65,535 cap drops in one step.
+Three arms are missed, each the then arm of a conditional: in the fit the
+saturation of a 16-bit trailer count, which only the four-state run of the
+fit unit test reaches, and one arm each in the enumerator
+(``ahs_tf_pair_enum``, line 116) and in the narrowing stage
+(``ahs_tf_pair_narrow``, line 85). The last two are listed by line only,
+because the tests are written from the specification without the RTL.
 
 11.4 Exclusions
 ---------------
