@@ -188,8 +188,8 @@ Unit              Storage
 ================= ====================================================
 ahs_cdb_timebase  11-bit tick, 17-bit count, 12-bit bus, epoch, event
 ahs_cdb_eoc_read  Read flags and PAIR_W-bit pair addresses over the read
-                  latency, return stage of 33 bits, 49-bit write
-                  stage
+                  latency, return stage of 34 + PAIR_W bits, 49-bit
+                  write stage
 ahs_cdb_trigger   2048-bit ring, 31-bit history
 ahs_cdb_buffer    DEPTH x 64 bits in macros, four-slot row queue,
                   13-bit pointers and counts
