@@ -44,10 +44,14 @@ KNOWN_FAIL  :=
 # Modules are kept apart and compiled without optimization, because the
 # flattened default build takes several minutes of C++ compilation. Every
 # Verilator test binary counts line, branch and cover point hits, which make
-# coverage merges.
-VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                 --timescale 1ps/1ps --x-assign unique --x-initial unique -fno-inline -CFLAGS -O0 -j $(JOBS) \
-                 --coverage-line --coverage-user
+# coverage merges. At most BUILD_SLOTS models build at once, each with up to
+# four compile jobs, because one model's testbench file alone takes up to
+# 3 GB to compile.
+BUILD_SLOTS   ?= 4
+VERILATOR_SIM := bash dv/regress.sh slot $(BUILD)/.slots $(BUILD_SLOTS) \
+                 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                 --timescale 1ps/1ps --x-assign unique --x-initial unique -fno-inline -CFLAGS -O0 \
+                 -j $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 ))) --coverage-line --coverage-user
 COVERAGE_DIR = $(BUILD)/coverage
 
 # Every build and every check run is a make target of its own, so that make

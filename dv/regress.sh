@@ -4,12 +4,35 @@
 # ============================================================================
 #   regress.sh verdict NAME LOG EXIT KNOWN_FAIL
 #   regress.sh summary GROUP VERDICT_FILE...
+#   regress.sh slot DIR COUNT COMMAND...
 #
 # A run passes only when it exits 0 and its log holds a summary line that
 # reports zero failed checks. NAME is "test simulator" or, at an end build,
 # "test build simulator". A failure is a known issue when KNOWN_FAIL lists
 # test or test:simulator, or test:build at an end build.
 set -u
+
+# ----------------------------------------------------------------------------
+# Limited slots
+# ----------------------------------------------------------------------------
+# Runs COMMAND once one of COUNT lock files in DIR is free. A testbench model
+# build compiles one C++ file of up to 3 GB, so the builds that make -j starts
+# together are held to a few at a time to stay within the machine's memory.
+if [ "$1" = slot ]; then
+    dir=$2 count=$3; shift 3
+    mkdir -p "$dir"
+    while :; do
+        for index in $(seq 1 "$count"); do
+            exec 9> "$dir/$index"
+            if flock -n 9; then
+                "$@"
+                exit $?
+            fi
+            exec 9>&-
+        done
+        sleep 1
+    done
+fi
 
 # ----------------------------------------------------------------------------
 # One run
