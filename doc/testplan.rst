@@ -937,6 +937,43 @@ CPU seconds. The checks of the eight-core run take 5,143 CPU seconds, so
 two cores need at least 43 minutes, and CI stays over its half-hour aim on
 two cores.
 
+7.3 With the Hit Buffer and the Pair Cut
+----------------------------------------
+
+The hit buffer's lint, elaboration, tests, unit testbenches, chained test
+and 30 mutants, and the track finder's pair tests, efficiency passes and
+linked-reset chained test, joined CI together. A first run in a fresh clone
+failed its track finder builds when the C++ compiler was killed for lack of
+memory: the track finder testbench compiles into one function in one 28 MB
+file that takes about 2.8 GB to compile, and seven such models built at
+once with eight compile jobs each, beside other work on the machine. The
+model builds are therefore held to four at a time (``BUILD_SLOTS``) with at
+most four compile jobs each.
+
+The last run of ``.ci/run`` before landing, in a fresh clone with an empty
+HOME on the eight-core machine with nothing else on it, passed 544 checks
+with none failed in 33 min 27 s, with 11,853 s of user and 492 s of system
+CPU time. That is over the half-hour aim on eight cores, and its CPU time
+alone needs at least 26 minutes there. On two cores the same checks need at
+least 103 minutes, and no two-core run was made. The checks of that run
+are listed below.
+
+========================================== ========
+Check                                      Count
+========================================== ========
+Sorter top-level, random-start, end-build  156
+and unit runs
+Track finder top-level runs                68
+Track finder random-start runs             44
+Track finder end-build and fit unit runs   26
+Hit buffer top-level runs                  36
+Hit buffer random-start runs               23
+Hit buffer end-build and unit runs         18
+Chained runs (track finder, hit buffer)    14, 10
+Formal proofs                              25
+Mutants                                    87
+========================================== ========
+
 The proofs carry a wall-clock limit of 400 s in their scripts. In a first
 after run under a load of 15 to 60, sort_core:accounting, seq:time and
 sort_core:reach reached that limit and failed, so a heavily loaded machine
