@@ -381,8 +381,9 @@ module ahs_link_rx #(
     assign boundary      = any_command & ~frame_open_next;
 
     // After a hold the sort side expects the resynchronizing marker ahead of
-    // every hit, so run-input frames that begin before the next marker
-    // boundary are dropped as fifo overflow.
+    // every hit, so run-input frames that begin before a boundary that writes
+    // its marker are dropped as fifo overflow. A boundary whose request met
+    // the hold writes nothing and leaves the wait open.
     reg resync_wait_q;
 
     always @(posedge clk or negedge rst_n) begin
@@ -390,7 +391,7 @@ module ahs_link_rx #(
             resync_wait_q <= 1'b0;
         end else if (fifo_hold) begin
             resync_wait_q <= 1'b1;
-        end else if (boundary) begin
+        end else if (boundary && marker_write) begin
             resync_wait_q <= 1'b0;
         end
     end

@@ -78,6 +78,22 @@ module ahs_link_rx_chk (
     assert property (@(posedge clk) disable iff (!rst_n) push_hit |-> !resync_wait)
     else $error("hit written before the marker that follows a hold");
 
+    // From every hold on, the first entry written must be a marker.
+    logic marker_owed;
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) marker_owed <= 1'b1;
+        else if (fifo_hold) marker_owed <= 1'b1;
+        else if (push_marker) marker_owed <= 1'b0;
+    end
+
+    a_hit_after_hold_marker :
+    assert property (@(posedge clk) disable iff (!rst_n) push_hit |-> !marker_owed)
+    else $error("hit written after a hold ahead of the resynchronizing marker");
+
+    a_resync_end :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(resync_wait) |-> mark_valid)
+    else $error("resynchronizing wait ended with no marker to write");
+
     a_hit_sub :
     assert property (@(posedge clk) disable iff (!rst_n) push_hit |-> !fifo_tag[1])
     else $error("hit entry with bit 33 set");
