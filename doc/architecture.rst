@@ -186,10 +186,34 @@ commands and builds the slice descriptors. Every barrier action is decided
 in the sequencer and reaches the two units as a strobe (epoch start, offset
 adoption, pointer load), so each register keeps a single writer.
 
+ahs_seq_time forms the close target in register stages of one add or
+subtract each. The base that was current with the offset of R is registered
+beside R and travels down the stages with it, so no stage combines values of
+two different R or of two epochs. The stages are listed below.
+
+===== ========== ==============================================================
+Stage Sort clock Content
+===== ========== ==============================================================
+0     n          R = F - O (``ref_q``), its base (``base_ref_q``) and the time
+                 valid flag
+1     n + 1      floor((R - L) / 4), the borrow of R - L (``ref_young_q``) and
+                 the base (``base_late_q``, sent to the extenders)
+2     n + 2      CT, its R < L flag and its base (``target_q``,
+                 ``target_young_q``, ``target_base_q``)
+3     n + 3      CT against C (``target_ahead_q``) and the copy of CT that a
+                 load takes (``ahead_target_q``)
+===== ========== ==============================================================
+
+The extenders add base one stage after they unwrap against R, which is why
+they receive the base of stage 1. A new offset and base reach stage 3 four
+clocks after the barrier adopts them, inside the settle wait that precedes
+every load. The time valid flag is taken from stage 0, so closing stops
+three clocks before a target formed from a jump of F reaches stage 3.
+
 After a sort-domain reset the first RUN_START loads C = P = CT, or base while
-R < L. The test is the borrow of R - L. A test of R - L modulo 2^32 against a
-small negative range would also catch R just below 2^32, where CT must be
-taken.
+R < L. The flag and the base are taken from stage 2 with CT. The test is the
+borrow of R - L. A test of R - L modulo 2^32 against a small negative range
+would also catch R just below 2^32, where CT must be taken.
 
 4 Registers and Statistics
 ==========================

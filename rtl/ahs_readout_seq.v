@@ -177,6 +177,7 @@ module ahs_readout_seq #(
     wire                   target_ahead;
     wire [  AHS_SEQ_W-1:0] ahead_target;
     wire                   epoch_young;
+    wire [  AHS_SEQ_W-1:0] target_base;
     wire                   epoch_room;
     wire [  AHS_SEQ_W-1:0] slice_base;
     wire [AHS_EPOCH_W-1:0] slice_epoch;
@@ -221,10 +222,11 @@ module ahs_readout_seq #(
 
     // Straight after a sort-domain reset C is loaded rather than compared.
     // While R < L the close target lies below the epoch start, and the
-    // start itself is taken. Otherwise C moves only to the target that was
-    // found ahead of it.
+    // start itself is taken. The flag and that start come from the stage of
+    // the close target. Otherwise C moves only to the target that was found
+    // ahead of it.
     assign start_moves   = (barrier_cmd_q == AHS_CMD_RUN_START) && !running_q;
-    assign start_fresh   = epoch_young ? seq_base : close_target;
+    assign start_fresh   = epoch_young ? target_base : close_target;
     assign start_seq     = fresh_q ? start_fresh : (target_ahead ? ahead_target : close_q);
 
     // A link-domain reset cancels the barrier in progress
@@ -304,6 +306,7 @@ module ahs_readout_seq #(
         .target_ahead  (target_ahead),
         .ahead_target  (ahead_target),
         .epoch_young   (epoch_young),
+        .target_base   (target_base),
         .seq_base      (seq_base),
         .epoch         (epoch),
         .epoch_room    (epoch_room),

@@ -32,6 +32,7 @@ module ahs_seq_time (
     output wire        target_ahead,
     output wire [29:0] ahead_target,
     output wire        epoch_young,
+    output wire [29:0] target_base,
 
     // epochs
     output wire [29:0] seq_base,
@@ -59,9 +60,13 @@ module ahs_seq_time (
     reg  [ TICK_RUN_W-1:0] tick_run_q;
     reg  [ AHS_TIME_W-1:0] ref_q;
     reg                    time_valid_q;
+    reg  [  AHS_SEQ_W-1:0] base_ref_q;
     reg  [  AHS_SEQ_W-1:0] ref_late_q;
     reg                    ref_young_q;
+    reg  [  AHS_SEQ_W-1:0] base_late_q;
     reg  [  AHS_SEQ_W-1:0] target_q;
+    reg                    target_young_q;
+    reg  [  AHS_SEQ_W-1:0] target_base_q;
     reg                    target_ahead_q;
     reg  [  AHS_SEQ_W-1:0] ahead_target_q;
 
@@ -108,6 +113,11 @@ module ahs_seq_time (
     // R - L would also match R just below 2^32. CT is kept with its compare,
     // and loads take that copy: a LATENESS raise can drop CT below C in the
     // next cycle, and loading the newer CT would move C back.
+    //
+    // base is sampled with the offset that forms R and travels down the
+    // stages beside it, and the R < L flag moves with R - L, so every stage
+    // holds the values of one R. A start load that took CT with the flag of
+    // the next R could set C = base - 1 as R reaches L.
     wire [AHS_TIME_W:0] ref_late;
 
     assign ref_late    = {1'b0, ref_q} - {{(AHS_TIME_W + 1 - AHS_LATE_W) {1'b0}}, cfg_lateness};
@@ -118,18 +128,34 @@ module ahs_seq_time (
             tick_run_q     <= {TICK_RUN_W{1'b0}};
             ref_q          <= {AHS_TIME_W{1'b0}};
             time_valid_q   <= 1'b0;
+            base_ref_q     <= {AHS_SEQ_W{1'b0}};
             ref_late_q     <= {AHS_SEQ_W{1'b0}};
             ref_young_q    <= 1'b0;
+            base_late_q    <= {AHS_SEQ_W{1'b0}};
             target_q       <= {AHS_SEQ_W{1'b0}};
+            target_young_q <= 1'b0;
+            target_base_q  <= {AHS_SEQ_W{1'b0}};
             target_ahead_q <= 1'b0;
             ahead_target_q <= {AHS_SEQ_W{1'b0}};
         end else begin
             tick_run_q     <= {tick_run_q[TICK_RUN_W-2:0], tick_valid};
+
+            // R
             ref_q          <= tick - offset_q;
+            base_ref_q     <= base_q;
             time_valid_q   <= tick_valid && !jump_seen_q && !tick_jump;
+
+            // R - L
             ref_late_q     <= ref_late[AHS_TIME_W-1:2];
             ref_young_q    <= ref_late[AHS_TIME_W];
-            target_q       <= base_q + ref_late_q;
+            base_late_q    <= base_ref_q;
+
+            // CT
+            target_q       <= base_late_q + ref_late_q;
+            target_young_q <= ref_young_q;
+            target_base_q  <= base_late_q;
+
+            // CT against C
             target_ahead_q <= !target_lead[AHS_SEQ_W-1] && (target_lead != {AHS_SEQ_W{1'b0}});
             ahead_target_q <= target_q;
         end
@@ -190,6 +216,8 @@ module ahs_seq_time (
             current_epoch_q <= {AHS_EPOCH_W{1'b0}};
             tail_match_q    <= 1'b0;
         end else begin
+            // The compare is a cycle old when an epoch starts. The epoch step
+            // waits while C moves, so C has not changed since.
             tail_match_q <= (fifo_tail[AHS_SEQ_W-1:0] == close_seq);
 
             if (epoch_start) begin
@@ -217,8 +245,11 @@ module ahs_seq_time (
     assign close_target = target_q;
     assign target_ahead = target_ahead_q;
     assign ahead_target = ahead_target_q;
-    assign epoch_young  = ref_young_q;
-    assign seq_base     = base_q;
+    assign epoch_young  = target_young_q;
+    assign target_base  = target_base_q;
+    // The extenders add base one stage after they unwrap against R, so base
+    // leaves one stage behind R.
+    assign seq_base     = base_late_q;
     assign epoch        = epoch_q;
     assign slice_base   = head_match ? fifo_head[AHS_SEQ_W-1:0] : current_base_q;
     assign slice_epoch  = head_match ? fifo_head[ENTRY_W-1:AHS_SEQ_W] : current_epoch_q;

@@ -43,7 +43,9 @@ module ahs_readout_seq_chk #(
     input wire [        29:0] flush_lead,
     input wire [        31:0] tick,
     input wire                follow_on,
-    input wire [        29:0] close_target
+    input wire [        29:0] close_target,
+    input wire                epoch_start,
+    input wire [        31:0] ref_time
 );
 
     localparam [1:0] TOK_CLOSE = 2'd0;
@@ -195,6 +197,24 @@ module ahs_readout_seq_chk #(
     end
 
     // ------------------------------------------------------------------------
+    // Loads against the epoch base
+    // ------------------------------------------------------------------------
+    // An epoch starts at the C of its barrier, and base is 0 after a reset.
+    // Loads take base or a close target of at most (R - L) / 4 above it, so
+    // the signed test holds while R is below 2^31.
+    logic [29:0] epoch_base;
+    wire  [29:0] base_lead = ring_load_seq - epoch_base;
+    wire         base_ok = !ring_load || ref_time[31] || !base_lead[29];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            epoch_base <= 30'd0;
+        end else if (epoch_start) begin
+            epoch_base <= close_seq;
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Link-domain reset during a barrier or flush
     // ------------------------------------------------------------------------
     // The link side drops the markers of a cancelled barrier, so a release
@@ -244,7 +264,9 @@ module ahs_readout_seq_chk #(
     // Immediate forms for the formal tools, which take no concurrent
     // properties. The close reports and probes are assumed by the proof of
     // this unit and asserted in simulation only. The order proof leaves out
-    // the barrier, idle-follow and reset checks.
+    // the barrier, idle-follow and reset checks. The load base check runs in
+    // simulation only, because the proofs leave F free to jump, and a target
+    // formed before a jump can reach a load after it.
 `ifdef FORMAL
     always @(posedge clk) begin
         if (rst_n) begin
@@ -306,6 +328,10 @@ module ahs_readout_seq_chk #(
     a_load_forward :
     assert property (@(posedge clk) disable iff (!rst_n) ring_load |-> load_ok)
     else $error("pointer load moves C back");
+
+    a_load_base :
+    assert property (@(posedge clk) disable iff (!rst_n) base_ok)
+    else $error("pointer load to %0d below the epoch base %0d", ring_load_seq, epoch_base);
 
     a_flush_in_ring :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -395,5 +421,7 @@ bind ahs_readout_seq ahs_readout_seq_chk #(
     .flush_lead    (flush_lead),
     .tick          (tick),
     .follow_on     (follow_on),
-    .close_target  (close_target)
+    .close_target  (close_target),
+    .epoch_start   (epoch_step),
+    .ref_time      (ref_time)
 );
