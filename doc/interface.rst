@@ -76,11 +76,13 @@ The link domain runs on ``link_clk``, and one link clock period is one
 timestamp tick of 8 ns. The sort domain runs on ``sort_clk`` and also clocks
 the APB4 slave and the AXI4-Stream master. The two clocks are asynchronous.
 Both clocks must run from the fall of either reset pin until STATUS bit 3
-clears. The figures of this document assume the nominal clocks. The
-``sort_clk`` frequency must not exceed 5 times the ``link_clk`` frequency,
-because the crossing handshake waits a fixed number of sort clocks for the
-link side. A pause or slowdown of ``sort_clk`` outside reset is allowed,
-and section 12.3 gives its effect.
+clears. The figures of this document assume the nominal clocks. Sorting at
+the nominal load without loss needs the nominal ``sort_clk``, because with
+a slower sort clock the ring can fall behind and hits are then dropped as
+early. The ``sort_clk`` frequency must not exceed 5 times the ``link_clk``
+frequency, because the crossing handshake waits a fixed number of sort
+clocks for the link side. A pause or slowdown of ``sort_clk`` outside reset
+is allowed, and section 12.3 gives its effect on the time base.
 
 Each reset is asserted asynchronously and can be as short as 1 ns. Inside
 the block it is released through a synchronizer on its own clock, so the
@@ -104,10 +106,10 @@ Either reset pin falls, ``run_cmd_ready`` low   within 4 link clocks
 Either reset pin falls, link-domain register    within 4 sort clocks
 access answers PSLVERR
 Later reset pin rises, ``run_cmd_ready`` may    8 to 14 link clocks after it,
-rise                                            8 to 20 after resets seen
+rise                                            8 to 22 after resets seen
                                                 together (section 12.5)
 Later reset pin rises, link-domain registers    within 16 link clocks, within
-answer OKAY                                     20 after resets seen together
+answer OKAY                                     24 after resets seen together
 =============================================== ==============================
 
 3 Link Byte Stream
@@ -133,9 +135,12 @@ Byte     Field        Content
 ======== ============ ===============================================
 
 A frame of n hits is 5 + 4n bytes long. Idle bytes between frames are
-K28.5. The frame starts at the last comma before a data byte, so any
-number of idle commas can precede it. A data byte that is not part of a
-frame is ignored.
+K28.5. A frame starts at the comma directly before its first data byte, so
+any number of idle commas can precede it. This also holds when that byte
+has ``phy_code_err`` or ``phy_disp_err`` set, and the frame then ends with
+a code outcome (section 3.3). A K28.5 with either error flag set is not a
+comma, and no frame starts where a K character lies between a comma and
+the next data byte. A data byte that is not part of a frame is ignored.
 
 The 32-bit hit word is {column[7:0], row[7:0], timestamp[10:0], tot[4:0]},
 column in bits 31:24, row in bits 23:16, the 11-bit sensor timestamp in
@@ -240,11 +245,12 @@ than the largest lateness of the hits still in flight.
 4 Hit Acceptance and Drops
 ==========================
 
-A frame is run input when its comma arrives while the run is active
-(section 6.2). Only the hits of run-input frames are counted in HITS_IN
-and in the link-domain drop counters, and only the hits of good run-input
-frames are forwarded. Every forwarded hit then ends in exactly one of the
-outcomes below, checked in this order.
+A frame is run input when section 6.2 places it after a RUN_START and
+before the next DRAIN, with no link-domain reset in between. Only the hits
+of run-input frames are counted in HITS_IN and in the link-domain drop
+counters, and only the hits of good run-input frames are forwarded. Every
+forwarded hit then ends in exactly one of the outcomes below, checked in
+this order.
 
 ========= ====== ===============================================================
 Cause     Domain Condition
@@ -356,8 +362,9 @@ RUN_START   Adopt O. Set C = P = the larger of C and the close target,
 TS_RESET    Flush the old epoch (section 8.4). Start a new epoch whose
             bucket 0 is the next sequence number after the flush, and
             adopt the new O.
-DRAIN       Flush, read out every closed bucket, then go idle and
-            report completion.
+DRAIN       Flush, read every closed bucket from the banks, then go
+            idle and report completion. The beats of the last slice
+            can still be waiting on the stream at completion.
 =========== =========================================================
 
 Hits of frames after a RUN_START or TS_RESET marker are placed against the
@@ -438,10 +445,13 @@ Bucket C closes when C < CT and C < P + BUCKETS, and C then advances by
 one. Closing is driven by time, never by the output. In the first cycles
 after a stall it catches up by at most one bucket every second sort clock.
 
-A hit recorded at time T with no output backpressure is stored when its
-frame's last byte is sampled at reference time at most
+The reference time of a sampled byte is R after the edge at which it is
+sampled. A hit recorded at time T with no output backpressure is stored
+when its frame's last byte is sampled at reference time at most
 4 x (B + 1) + L - 32 ticks, and is late when that byte is sampled at
-4 x (B + 1) + L ticks or later. Between the two, either is allowed.
+4 x (B + 1) + L ticks or later. Between the two, either is allowed. These
+two bounds hold once C has caught up with CT after a barrier, a decrease
+of LATENESS or a stall.
 
 8.2 Reading
 -----------
@@ -481,8 +491,8 @@ when the link domain is reset.
 --------
 
 While idle the ring holds no hits. C and P then follow CT when it is
-ahead, so a RUN_START after any idle time starts at the present bucket and
-no slice is emitted while idle.
+ahead, so a RUN_START after any idle time starts at the present bucket. No
+slice starts while idle.
 
 9 Output Stream
 ===============
@@ -520,8 +530,9 @@ Word  Bits    Field
               sort-domain reset, modulo 256, of this bucket
 0     15:0    Hit count n
 1     29:0    Epoch-relative bucket number B
-2     31:0    Buckets skipped since the previous slice,
-              saturating
+2     31:0    Buckets skipped by section 8.3 since the
+              previous slice, saturating. It is 0 in the
+              first slice after idle time.
 3     29:0    Sequence number Q
 ===== ======= ==================================================
 
@@ -585,9 +596,11 @@ a ring index are cleared when its bucket closes.
 The APB4 slave has a 12-bit byte address, and every register is 32 bits
 at a word address. ``apb_paddr[1:0]`` is ignored. ``apb_pprot`` is
 ignored. A byte lane whose ``apb_pstrb`` bit is clear keeps its old value.
-Writes to a read-only register are ignored and answer OKAY. An unmapped
-address, including the per-link entries of links at or beyond LINKS,
-answers PSLVERR on read and write, and a read of it returns zero.
+Bits outside the fields that section 11.2 lists read as zero, and writes
+to them are ignored. Writes to a read-only register are ignored and answer
+OKAY. An unmapped address, including the per-link entries of links at or
+beyond LINKS, answers PSLVERR on read and write, and a read of it returns
+zero.
 
 Sort-domain registers answer a write in the first access cycle and a read
 in the second. Link-domain registers are reached through a bridge, which
@@ -801,15 +814,28 @@ nothing, although some of its beats were accepted. A drop counted in the
 sort domain is lost with the sort-domain counters unless a trailer accepted
 before the pin fell carried it. Drops counted in the link domain are kept.
 
-Resets are seen together when the two reset pulses overlap or are less than
-one sort clock apart. When the later of the two reset pins rises, the link
-side releases the crossing at edge +h, where h is 7 to 12, or 7 to 18 after
-resets seen together. If the run is active, the receivers then write the
-RUN_START marker of section 12.2 as for a command accepted at edge +(h + 1)
-in section 6.2. A run-input frame whose comma is sampled at edge +8 or
-earlier is therefore dropped as fifo overflow, and one whose comma is
-sampled at edge +15 or later is handled as in normal operation. Between the
-two, either is allowed. The sort domain releases its half of the crossing
-31 to 52 rising edges of ``sort_clk`` after the pin rises, or 31 to 72
-after resets seen together.
+Two reset pulses, of the same pin or of both pins, are seen together when
+they overlap or when one of them falls less than 64 rising edges of
+``sort_clk`` after the other rises. The bounds for resets seen together
+count from the later rise. They are wider because a pulse that the link
+side sees after it has cleared its half of the crossing makes the handshake
+run a second round. Between the two rounds the sort side can release its
+half for a few clocks, so STATUS bit 3 can clear and set again before its
+final release.
+
+When a reset pin rises, the link side releases the crossing at edge +h,
+where h is 7 to 12, or 7 to 20 after resets seen together. After resets
+seen together it can also release the crossing between the two pulses, at
+edge +7 to +12 after the earlier rise. If the run is active, the receivers
+write the RUN_START marker of section 12.2 after a release, as for a
+command accepted at edge +(h + 1) in section 6.2. A run-input frame whose
+comma is sampled at edge +8 or earlier is therefore dropped as fifo
+overflow, and one whose comma is sampled at edge +15 or later is handled as
+in normal operation. After resets seen together the first of these edges
+counts from the earlier rise, and the second is edge +23 after the later
+rise. Between the two, either is allowed. A frame that is handled as in
+normal operation after the first of two pulses is then subject to the rows
+above at the second. The sort domain releases its half of the crossing 31
+to 52 rising edges of ``sort_clk`` after the pin rises, or 31 to 82 after
+resets seen together.
 
