@@ -313,9 +313,10 @@ same way:
 .. code-block:: text
 
     dphi = (phi_i - phi_m) mod 2^16, taken as a signed 16-bit number
+    dt   = (t_i - t_m) mod 2^32, taken as a signed 32-bit number
     |dphi|          <= WP_IN      (|-32768| is 32768)
     |z_i - z_m|     <= WZ_IN      (17-bit difference)
-    |t_i - t_m|     <= WT         (t = 4B + T of each hit)
+    |dt|            <= WT         (t = 4B + T of each hit)
 
 6.2 Seeds and pairs
 -------------------
@@ -437,11 +438,10 @@ the curvature is
     hux = (ux * yu) >> (17 - eu)    huy = (uy * yu) >> (17 - eu)
     hvx = (vx * yv) >> (17 - ev)    hvy = (vy * yv) >> (17 - ev)
     sin   = (hux * hvy - huy * hvx) >> 16
-    kappa = (sin * yw) >> (16 - ew), saturated to 32 bits signed
+    kappa = (sin * yw) >> (16 - ew), clamped to -(2^31 - 1) to 2^31 - 1
 
 kappa is the signed curvature in 2^-32 per 1/128 mm (2^-25 per mm),
-positive for a counterclockwise turn seen from +z. Saturation clamps it to
--(2^31 - 1) to 2^31 - 1.
+positive for a counterclockwise turn seen from +z.
 
 7.3 Reciprocal and dip
 ----------------------
@@ -493,7 +493,7 @@ and zd computed in double precision from the same integer coordinates as
     zd = 256 (dzba - dzca Lu / (Lu + Lv))
 
 every track satisfies the bounds below whenever Lu, Lv and Lw are each at
-least 128 and kappa is not saturated.
+least 128 and kappa is not clamped.
 
 ========= =================================================
 Output    Bound
