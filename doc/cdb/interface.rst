@@ -257,7 +257,9 @@ whose history is cleared at its end selects no hit.
 A hit is due in clock k when its true age is above DECIDE_AGE, that is at
 least LATENCY + WINDOW. Its ring bit is then final, and it remains valid
 while the age is at most DECIDE_AGE + 2048, which every decided hit meets
-because its age is at most AGE_LIMIT. In triggerless mode (CTRL.MODE = 1)
+because its age is at most AGE_LIMIT. A bit that a clear of section 6.2
+leaves clear after it was written is final as well, so a due hit whose bit
+was cleared in this way is discarded. In triggerless mode (CTRL.MODE = 1)
 every hit is due at once and matched.
 
 A hit that is read in the clock in which its ring bit becomes final, or
@@ -644,9 +646,10 @@ load            dropped, with the link utilization and the latency
 Latency         In the triggered load, a matched hit's frame ends within 160
                 clocks of the later of its due clock and its classification
                 clock
-Overload        Every EoC pending at once, triggerless, and triggered with
-                WINDOW 32 and triggers at 10 MHz: frames of FRAME_MAX hits
-                back to back, OVERFLOW and EXPIRED counted, no sent hit older
+Overload        Every EoC pending at once (1.5 hits per clock, EoCs that
+                hold two hits), triggerless, and triggered with WINDOW 32
+                and triggers at 10 MHz: frames of FRAME_MAX hits back to
+                back, OVERFLOW and EXPIRED counted, no sent hit older
                 than AGE_LIMIT + B_F, no hang, HITS_READ equal to SENT plus
                 the counted drops
 Run control     TS_RESET under full traffic, and disable and enable under
