@@ -52,10 +52,11 @@ pnr_run = mkdir -p $(1) && cd $(1) && env -u MAKEFLAGS -u MAKEOVERRIDES -u MAKEL
 # The checker refuses inputs in its own folder and paths through links, so
 # the inputs are copied one folder below DIR. TOP and CLOCKS default to the
 # sorter's. The control rule is on for a single clock and off for several,
-# and glitches and crossings then go unchecked.
+# and glitches and crossings then go unchecked. It runs in a subshell, so
+# that the caller's relative paths still hold after it fails.
 equiv_clocks = $(or $(strip $(1)),link_clk sort_clk)
 
-equiv_run = rm -rf $(1) && mkdir -p $(1)/in && \
+equiv_run = ( rm -rf $(1) && mkdir -p $(1)/in && \
               cp $(2) $(2).boxes $(3) $(1)/in/ && cp -r $(4) $(1)/in/hints && \
               sed -e 's|@REFERENCE@|in/$(notdir $(2))|g' -e 's|@NETLIST@|in/$(notdir $(3))|g' \
                   -e 's|@LIB_DIR@|$(FLOW_HOME)/platforms/asap7/lib/NLDM|g' \
@@ -63,7 +64,7 @@ equiv_run = rm -rf $(1) && mkdir -p $(1)/in && \
                   -e 's|@CLOCKS@|$(shell echo $(call equiv_clocks,$(7)) | sed 's/ /, /g')|g' \
                   -e 's|@CONTROL_RULE@|$(if $(word 2,$(call equiv_clocks,$(7))),off,on)|g' \
                   tools/eqcheck.yaml > $(1)/job.yaml && \
-              cd $(1) && $(EQUIVALENCE) --config job.yaml > $(abspath $(5)) 2>&1
+              cd $(1) && $(EQUIVALENCE) --config job.yaml > $(abspath $(5)) 2>&1 )
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation with the ASAP7 cell models, timing checks off
