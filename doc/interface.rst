@@ -97,7 +97,10 @@ A domain learns of the other domain's reset through a synchronizer, so the
 timing at the ports is bounded as below. The first two bounds allow one
 clock for a synchronizer flop that resolves late, and without that they
 are met one clock earlier. A transfer that a port accepts
-inside the reaction window is cancelled as section 12.4 states.
+inside the reaction window is cancelled as section 12.4 states. After a
+sort-domain reset in a run, the resynchronizing RUN_START of section 12.5
+is a pending command, so ``run_cmd_ready`` then rises only once its barrier
+completes (section 6.1), later than the bound below.
 
 =============================================== ==============================
 Event                                           Bound
