@@ -11,6 +11,22 @@ set period 2222
 
 create_clock -name clk -period $period [get_ports clk]
 
+# Setup allows 50 ps of period jitter at 450 MHz and 50 ps of tree skew.
+# Hold is timed only once the tree is built, when its skew is already in
+# the clock arrivals and jitter cannot part the two edges of the check, so
+# hold keeps 20 ps for tree variation that the flow does not derate.
+set setup_uncertainty 100
+set hold_uncertainty  20
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
+
+# Slew at the register clock pins until the tree is built. Timing ignores it
+# once the clock is propagated, and the tree then starts from the port
+# transition below.
+set clock_transition 40
+set_clock_transition $clock_transition [get_clocks clk]
+set_input_transition $clock_transition [get_ports clk]
+
 # ----------------------------------------------------------------------------
 # Reset
 # ----------------------------------------------------------------------------
@@ -28,3 +44,15 @@ set_input_delay  -max [expr {0.3 * $period}]  -clock clk $inputs
 set_input_delay  -min [expr {0.05 * $period}] -clock clk $inputs
 set_output_delay -max [expr {0.3 * $period}]  -clock clk $outputs
 set_output_delay -min [expr {0.0}]            -clock clk $outputs
+
+# ----------------------------------------------------------------------------
+# Port drive and load
+# ----------------------------------------------------------------------------
+# Inputs are driven by the smallest buffer that the flow may place. The cell
+# is named without its library, so the slow and the fast corner each find
+# their own.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+
+# Four buffer inputs (0.5 fF each) and about 12 um of wire (fF)
+set output_load 4.0
+set_load $output_load $outputs
