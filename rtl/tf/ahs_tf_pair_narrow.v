@@ -337,8 +337,10 @@ module ahs_tf_pair_narrow #(
     wire [    PAYLOAD_W-1:0] out_payload;
     wire                     out_track;
     reg  [AHS_TF_CAND_W-1:0] cand_max_q;
-    reg  [AHS_TF_CAND_W-1:0] taken_q;
+    reg  [AHS_TF_CAND_W-1:0] cap_left_q;
+    wire [AHS_TF_CAND_W-1:0] taken_q;
     reg  [ AHS_TF_CNT_W-1:0] step_caps_q;
+    wire [ AHS_TF_CNT_W-1:0] step_caps;
     wire [AHS_TF_CAND_W-1:0] taken_base;
     wire [AHS_TF_CAND_W-1:0] cap_room;
     wire [AHS_TF_CAND_W-1:0] left;
@@ -354,12 +356,20 @@ module ahs_tf_pair_narrow #(
             out_last, out_payload} = lane_out;
     assign out_track = out_valid && (out_kind == AHS_TF_KIND_TRACK);
 
+    // The room left under the cap is the register, and the count taken is
+    // derived from it, so no subtraction lies ahead of the group FIFO bypass.
+    assign taken_q = cand_max_q - cap_left_q;
     assign taken_base = out_first ? {AHS_TF_CAND_W{1'b0}} : taken_q;
-    assign cap_room = cand_max_q - taken_base;
+    assign cap_room = out_first ? cand_max_q : cap_left_q;
     assign left = (narrow_count < {{(COUNT_W - AHS_TF_CAND_W) {1'b0}}, cap_room}) ?
         narrow_count[AHS_TF_CAND_W-1:0] : cap_room;
     assign cap_drop = narrow_count - {{(COUNT_W - AHS_TF_CAND_W) {1'b0}}, left};
     assign cut_pairs = match_count - narrow_count;
+
+    // The step's cap drops are summed from the registered event of the clock
+    // before, which keeps the adder off the cap compare. A trailer reads the
+    // sum with that last event added.
+    assign step_caps = add_saturate(step_caps_q, ev_cap_drops);
 
     // Inner hits left without a candidate end here
     assign push = out_valid && ((out_kind != AHS_TF_KIND_TRACK) || (left != {AHS_TF_CAND_W{1'b0}}));
@@ -371,7 +381,7 @@ module ahs_tf_pair_narrow #(
         if (out_kind == AHS_TF_KIND_TRACK) begin
             push_vector[2*H-1:0] = narrow_outer;
         end else begin
-            push_vector[2*AHS_TF_CNT_W-1:0] = {step_caps_q, out_payload[AHS_TF_CNT_W-1:0]};
+            push_vector[2*AHS_TF_CNT_W-1:0] = {step_caps, out_payload[AHS_TF_CNT_W-1:0]};
         end
     end
     assign push_entry = {
@@ -388,7 +398,7 @@ module ahs_tf_pair_narrow #(
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             cand_max_q   <= AHS_TF_CAND_MAX_RESET;
-            taken_q      <= {AHS_TF_CAND_W{1'b0}};
+            cap_left_q   <= AHS_TF_CAND_MAX_RESET;
             step_caps_q  <= {AHS_TF_CNT_W{1'b0}};
             ev_cap_drops <= {AHS_TF_CNT_W{1'b0}};
             ev_cut_pairs <= {AHS_TF_CNT_W{1'b0}};
@@ -397,13 +407,13 @@ module ahs_tf_pair_narrow #(
             ev_cut_pairs <= out_track ? {{(AHS_TF_CNT_W - COUNT_W) {1'b0}}, cut_pairs} : {AHS_TF_CNT_W{1'b0}};
             if (out_valid && (out_kind == AHS_TF_KIND_HEADER)) begin
                 cand_max_q  <= out_payload[2*AHS_TF_WIN_W+:AHS_TF_CAND_W];
+                cap_left_q  <= out_payload[2*AHS_TF_WIN_W+:AHS_TF_CAND_W] - taken_q;
                 step_caps_q <= {AHS_TF_CNT_W{1'b0}};
+            end else begin
+                step_caps_q <= step_caps;
             end
             if (out_track) begin
-                taken_q <= taken_base + left;
-                step_caps_q <= add_saturate(
-                    step_caps_q, {{(AHS_TF_CNT_W - COUNT_W) {1'b0}}, cap_drop}
-                );
+                cap_left_q <= cand_max_q - taken_base - left;
             end
         end
     end

@@ -91,7 +91,7 @@ module ahs_tf_seed_scan #(
     // ------------------------------------------------------------------------
     // Step control, one record per clock
     // ------------------------------------------------------------------------
-    // The last-seed flags and the next index are registered ahead, because
+    // The last-seed flags and the fetch entry are registered ahead, because
     // they select the seed fetched for the following clock.
     reg  [          1:0] state_q;
     reg  [          1:0] step_cur_q;
@@ -117,9 +117,11 @@ module ahs_tf_seed_scan #(
     wire [RESERVE_W-1:0] reserved_next;
     wire                 issue;
     wire                 issue_seed;
+    wire                 room_next;
     reg                  last_prev_q;
     reg                  last_cur_q;
-    reg  [  INDEX_W-1:0] index_plus_q;
+    wire                 last_prev_next;
+    wire                 last_cur_next;
     wire [   FILL_W-1:0] seeds_prev_next;
     wire [   FILL_W-1:0] seeds_cur_next;
     wire [          1:0] issue_kind;
@@ -194,7 +196,6 @@ module ahs_tf_seed_scan #(
             seeds_prev_q    <= {FILL_W{1'b0}};
             seeds_cur_q     <= {FILL_W{1'b0}};
             seed_index_q    <= {INDEX_W{1'b0}};
-            index_plus_q    <= {{(INDEX_W - 1) {1'b0}}, 1'b1};
             last_prev_q     <= 1'b0;
             last_cur_q      <= 1'b0;
             wt_q            <= 2'd0;
@@ -208,9 +209,8 @@ module ahs_tf_seed_scan #(
             ev_seed      <= issue_seed;
             state_q      <= state_next;
             seed_index_q <= index_next;
-            index_plus_q <= index_next + 1'b1;
-            last_prev_q  <= ({1'b0, index_next} == seeds_prev_next - 1'b1);
-            last_cur_q   <= ({1'b0, index_next} == seeds_cur_next - 1'b1);
+            last_prev_q  <= last_prev_next;
+            last_cur_q   <= last_cur_next;
             if (idle) begin
                 step_cur_q      <= sq_slot;
                 step_prev_q     <= sq_prev_slot;
@@ -237,12 +237,15 @@ module ahs_tf_seed_scan #(
             room       <= 1'b1;
         end else begin
             reserved_q <= reserved_next;
-            room       <= (reserved_next != RESERVE_FULL);
+            room       <= room_next;
         end
     end
 
     assign reserved_next = reserved_q + {{(RESERVE_W - 1) {1'b0}}, issue} - {{(RESERVE_W - 1) {1'b0}}, drop}
         - {{(RESERVE_W - 1) {1'b0}}, sr_pop};
+    assign room_next = (reserved_next != RESERVE_FULL);
+    assign last_prev_next = ({1'b0, index_next} == seeds_prev_next - 1'b1);
+    assign last_cur_next = ({1'b0, index_next} == seeds_cur_next - 1'b1);
 
     // ------------------------------------------------------------------------
     // Window bounds of the next seed, formed one clock ahead of its issue
@@ -263,11 +266,12 @@ module ahs_tf_seed_scan #(
     wire [  2*ZB_W-1:0] b_z_lo_q;
     wire [  2*ZB_W-1:0] b_z_hi_q;
 
+    reg                 fetch_prev_q;
+    reg  [ INDEX_W+1:0] fetch_entry_q;
     wire                fetch_last;
     wire                fetch_prev;
     wire                first_prev;
     wire [ INDEX_W-1:0] fetch_index;
-    wire [ INDEX_W+1:0] fetch_entry;
     wire [BOUNDS_W-1:0] step_bounds;
 
     // Inside a step the next seed follows the step registers. The first
@@ -275,21 +279,34 @@ module ahs_tf_seed_scan #(
     // every slot are formed each clock with the settings of that clock, and
     // the first seed after a take picks its own. The compare reads the step
     // registers alone, which follow the queue head while idle.
-    assign fetch_last  = ((state_q == SCAN_PREV) && last_prev_q) || ((state_q == SCAN_CUR) && last_cur_q);
-    assign fetch_prev = (state_q == SCAN_PREV) && !(room && last_prev_q);
-    assign fetch_index = !room ? seed_index_q : fetch_last ? {INDEX_W{1'b0}} : index_plus_q;
-    assign fetch_entry = {fetch_prev ? step_prev_q : step_cur_q, fetch_index};
+    //
+    // The fetch entry is decided from the next state and registered, so the
+    // wide window multiplexer is selected straight from flops and only the
+    // adders follow it.
+    assign fetch_last = ((state_next == SCAN_PREV) && last_prev_next) || ((state_next == SCAN_CUR) && last_cur_next);
+    assign fetch_prev = (state_next == SCAN_PREV) && !(room_next && last_prev_next);
+    assign fetch_index = !room_next ? index_next : fetch_last ? {INDEX_W{1'b0}} : index_next + 1'b1;
     assign first_prev = (seeds_prev_q != {FILL_W{1'b0}});
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            fetch_prev_q  <= 1'b0;
+            fetch_entry_q <= {{(INDEX_W + 1) {1'b0}}, 1'b1};
+        end else begin
+            fetch_prev_q  <= fetch_prev;
+            fetch_entry_q <= {fetch_prev ? issue_prev : issue_cur, fetch_index};
+        end
+    end
 
     assign step_bounds = seed_bounds(
         field16(
-            win_mid_phi, fetch_entry
+            win_mid_phi, fetch_entry_q
         ),
         field16(
-            win_mid_z, fetch_entry
+            win_mid_z, fetch_entry_q
         ),
         {
-            !fetch_prev, field2(win_mid_tick, fetch_entry)
+            !fetch_prev_q, field2(win_mid_tick, fetch_entry_q)
         },
         wt_q,
         wp_in_q,
