@@ -529,9 +529,9 @@ CDB_TB_F        := dv/cdb/tb/tb.f
 CDB_MACRO_MODEL := dv/models/fakeregfile_128x64.v
 
 # Top-level tests of the hit buffer, run in both simulators
-CDB_TESTS := regs smoke triggered triggerless overload_triggerless overload_triggered expiry settings \
-             enable_wait enable_traffic pair_enable buffer_full ts_reset keepalive races reset reset_eoc_kept \
-             corners
+CDB_TESTS := regs smoke triggered triggerless overload_triggerless overload_triggered overload_triggered_busy \
+             expiry settings enable_wait enable_traffic pair_enable buffer_full ts_reset keepalive \
+             latency_write_due ts_reset_keepalive races reset reset_eoc_kept corners
 
 # Every test runs again from a random start state of the design in Verilator,
 # and these also in the four-state simulator
@@ -543,10 +543,10 @@ CDB_END_TESTS := triggered corners
 CDB_END_EXTRA := DEPTH=4096:expiry
 
 # Failing tests kept in the suite; each one is listed in the README, as test,
-# test:simulator or, at an end build, test:build. overload_triggered misses
-# the Overload target's frames of FRAME_MAX hits back to back at the reset
-# AGE_LIMIT.
-CDB_KNOWN_FAIL := overload_triggered
+# test:simulator or, at an end build, test:build. overload_triggered_busy
+# misses the Overload target's frames of FRAME_MAX hits back to back at the
+# reset AGE_LIMIT, and checks nothing else.
+CDB_KNOWN_FAIL := overload_triggered_busy
 
 CDB_SIM       = $(BUILD)/cdb
 CDB_SOURCES   = $(shell cat $(CDB_RTL_F) $(CDB_TB_F) | grep -v '^+') $(CDB_SVA) $(CDB_MACRO_MODEL) \

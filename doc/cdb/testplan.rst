@@ -139,63 +139,84 @@ The testbench checks the following on its own:
 The top-level tests are listed below with what each one does beyond the
 model's checks and those of section 3.2.
 
-===================== ============================================================ =========
-Test                  Stimulus and checks                                          Review
-===================== ============================================================ =========
-regs                  ID, BUILD, reset values, every register and counter, ranges,
-                      byte strobes, unmapped words (PSLVERR, read 0), CTRL write
-                      rules, counters cleared by a write
-smoke                 40 directed hits in triggerless mode, all sent; a short
-                      triggered load scored against the windows
-triggered             80 Mhit/s, triggers at 1 MHz, LATENCY 400, WINDOW 4, 60,000
-                      clocks; window score, no OVERFLOW, LATE or EXPIRED (default
-                      and DEPTH 4,096), read rate, pair wait, buffer peak, link
-                      use, latency against 160 clocks
-triggerless           25 Mhit/s for 40,000 clocks; every hit sent once, in read
-                      order; link use and latency distribution
-overload_triggerless  Every EoC pending (1.5 hits per clock, EoCs of two hits) for HB-01
-                      15,000 clocks at AGE_LIMIT 496 and at 2047; frames back to
-                      back, EXPIRED and (at 2047) OVERFLOW counted, age bound, no
-                      hang
-overload_triggered    The same in triggered mode, WINDOW 32, triggers at 10 MHz    HB-01
-expiry                Triggerless at FRAME_MAX 1 and AGE_LIMIT 2047, 1.2 hits per  HB-01,
-                      clock for 50,000 clocks; expiry at the exact age (model),    HB-04
-                      age bound
-settings              Writes at the limits of LATENCY, WINDOW and AGE_LIMIT,       HB-02
-                      refused while enabled and while hits wait, accepted while
-                      idle; loads at LATENCY 511 with WINDOW 32 and at LATENCY 1
-                      with WINDOW 1, each scored against the windows
-enable_wait           ENABLE cleared and set again 1 to 60 clocks later while      HB-05
-                      matched hits wait behind an undecided head, six rounds; then
-                      five rounds under load with triggers while disabled
-enable_traffic        ENABLE cleared under load in both modes, settings and MODE   HB-03
-                      writes refused until idle, then accepted
-pair_enable           PAIR_ENABLE words rewritten at random under load, all pairs  HB-03
-                      off for 3,000 clocks and on again; masked hits counted, no
-                      hit sent that was read older than AGE_LIMIT
-buffer_full           Triggered at LATENCY 511, WINDOW 32, AGE_LIMIT 2047, 1.2     HB-03
-                      hits per clock, a trigger every 100 clocks so that 32 % of
-                      hits match, more than the link takes; buffer full for more
-                      than 2,048 clocks with no expiry, ENABLE cleared and set
-                      again while full
-ts_reset              TS_RESET under full traffic in both modes, each with a frame
-                      on the wire and a read in flight, and two pulses 3 to 40
-                      clocks apart; FLUSHED counted
-keepalive             IDLE_FRAME at 256, 1, 37, 500, 3,000 and 0; frame starts on
-                      an idle link IDLE_FRAME clocks apart (five at least), none
-                      at 0
-races                 Under load: counter and STATUS reads, counters cleared and
-                      PEAK_LEVEL written at random; FRAME_MAX rewritten while
-                      frames are on the link; TS_RESET high for two to four clocks
-                      in a row; settings writes 0 to 5 clocks from a TS_RESET
-                      pulse; byte strobes on LATENCY, WINDOW and AGE_LIMIT
-reset                 Six resets of the block in mid-frame under traffic, the
-                      matrix reset with it; in the first clocks after each, an APB
-                      read, a CTRL write, a trigger, a TS_RESET pulse and new hits
-                      at the EoCs
-reset_eoc_kept        The same with the hits of the EoCs kept through the reset
-corners               Section 5
-===================== ============================================================ =========
+========================== ============================================================ =========
+Test                       Stimulus and checks                                          Review
+========================== ============================================================ =========
+regs                       ID, BUILD, reset values, every register and counter, ranges,
+                           byte strobes, unmapped words (PSLVERR, read 0), CTRL write
+                           rules, counters cleared by a write
+smoke                      40 directed hits in triggerless mode, all sent; a short
+                           triggered load scored against the windows
+triggered                  80 Mhit/s, triggers at 1 MHz, LATENCY 400, WINDOW 4, 60,000
+                           clocks; window score, no OVERFLOW, LATE or EXPIRED (default
+                           and DEPTH 4,096), read rate, pair wait, buffer peak, link
+                           use, latency against 160 clocks
+triggerless                25 Mhit/s for 40,000 clocks; every hit sent once, in read
+                           order; link use and latency distribution
+overload_triggerless       Every EoC pending (1.5 hits per clock, EoCs of two hits) for HB-01
+                           15,000 clocks at AGE_LIMIT 496 and at 2047; frames back to
+                           back, EXPIRED and (at 2047) OVERFLOW counted, age bound, no
+                           hang
+overload_triggered         The same in triggered mode, WINDOW 32, triggers at 10 MHz;   HB-01
+                           the busy share of the link at AGE_LIMIT 496 is reported,
+                           not checked
+overload_triggered_busy    The run of overload_triggered, whose verdict is the link
+                           saturated at AGE_LIMIT 496 alone; every other check of the
+                           run is reported
+expiry                     Triggerless at FRAME_MAX 1 and AGE_LIMIT 2047, 1.2 hits per  HB-01,
+                           clock for 50,000 clocks; expiry at the exact age (model),    HB-04
+                           age bound
+settings                   Writes at the limits of LATENCY, WINDOW and AGE_LIMIT,       HB-02
+                           refused while enabled and while hits wait, accepted while
+                           idle; loads at LATENCY 511 with WINDOW 32 and at LATENCY 1
+                           with WINDOW 1, each scored against the windows
+enable_wait                ENABLE cleared and set again 1 to 60 clocks later while      HB-05
+                           matched hits wait behind an undecided head, six rounds; then
+                           five rounds under load with triggers while disabled
+enable_traffic             ENABLE cleared under load in both modes, settings and MODE   HB-03
+                           writes refused until idle, then accepted
+pair_enable                PAIR_ENABLE words rewritten at random under load, all pairs  HB-03
+                           off for 3,000 clocks and on again; masked hits counted, no
+                           hit sent that was read older than AGE_LIMIT
+buffer_full                Triggered at LATENCY 511, WINDOW 32, AGE_LIMIT 2047, 1.2     HB-03
+                           hits per clock, a trigger every 100 clocks so that 32 % of
+                           hits match, more than the link takes; buffer full for more
+                           than 2,048 clocks with no expiry, ENABLE cleared and set
+                           again while full
+ts_reset                   TS_RESET under full traffic in both modes, each with a frame
+                           on the wire and a read in flight, and two pulses 3 to 40
+                           clocks apart; FLUSHED counted
+keepalive                  IDLE_FRAME at 256, 1, 37, 500, 3,000 and 0; frame starts on
+                           an idle link IDLE_FRAME clocks apart (five at least), none
+                           at 0
+latency_write_due          Triggered, 0.3 hits per clock, column drain of 60 to 64
+                           clocks, LATENCY 20 written while disabled and idle and
+                           ENABLE set after it, five rounds, triggers in the last;
+                           then five resets at ticks 1,625 to 1,685 with the EoCs
+                           kept and ENABLE set in the first clocks after each. Hits
+                           due at once with a cleared ring bit that was not written
+                           since (the testbench counts them, at least one per part)
+                           are discarded, and DISCARDED, SENT and EXPIRED add up to
+                           the hits kept at their read, with no trigger none sent
+ts_reset_keepalive         Triggerless at one hit per clock, frames of 16 back to back,
+                           IDLE_FRAME 54; nine TS_RESET pulses 1,300 clocks apart, from
+                           four clocks before a frame's CRC low byte to four after it.
+                           No frame starts in the event clock, the first frame after
+                           it carries the new epoch bit, and after a pulse up to the
+                           CRC low byte a keepalive frame starts at the next idle
+                           comma (in e + 1 when the pulse falls on the CRC low byte)
+races                      Under load: counter and STATUS reads, counters cleared and
+                           PEAK_LEVEL written at random; FRAME_MAX rewritten while
+                           frames are on the link; TS_RESET high for two to four clocks
+                           in a row; settings writes 0 to 5 clocks from a TS_RESET
+                           pulse; byte strobes on LATENCY, WINDOW and AGE_LIMIT
+reset                      Six resets of the block in mid-frame under traffic, the
+                           matrix reset with it; in the first clocks after each, an APB
+                           read, a CTRL write, a trigger, a TS_RESET pulse and new hits
+                           at the EoCs
+reset_eoc_kept             The same with the hits of the EoCs kept through the reset
+corners                    Section 5
+========================== ============================================================ =========
 
 5 Corner Cases
 ==============
@@ -230,31 +251,33 @@ it was disabled                               read and dropped, twelve later one
 6.1 Runs
 --------
 
-The results below are those of ``make cdb-test`` with seed 1 on the
-testbench of commit 4a3e750 and the RTL of commit 7decc4f. It took 16.1
-minutes on two cores of a shared machine. The register header check passed with 47 values.
-The only failed runs are those of ``overload_triggered``, which misses the
-Overload target at the reset AGE_LIMIT (section 6.2) while every model and
-testbench check passes. It stays in the suite as a known issue.
+The results below are those of ``make cdb-test`` with seed 1, which took
+14.3 minutes on two cores of a shared machine. The register header
+check passed with 47 values. The only failed runs are those of
+``overload_triggered_busy``, a known issue kept in the suite, which misses
+the Overload target at the reset AGE_LIMIT (section 6.2) and checks
+nothing else. ``overload_triggered`` runs the same stimulus and passes
+every model and testbench check.
 
 ==================== ============ ======== ======== ===============================
 Target               Simulator    Passed   Failed   Failed runs
 ==================== ============ ======== ======== ===============================
-cdb-test-top         four-state   17       1        overload_triggered
-cdb-test-top         Verilator    17       1        overload_triggered
-cdb-test-random      Verilator    17       1        overload_triggered
+cdb-test-top         four-state   20       1        overload_triggered_busy
+cdb-test-top         Verilator    20       1        overload_triggered_busy
+cdb-test-random      Verilator    20       1        overload_triggered_busy
 cdb-test-random      four-state   5        0
 cdb-test-ends        four-state   7        0
 cdb-test-ends        Verilator    7        0
 ==================== ============ ======== ======== ===============================
 
-Both simulators give the same figures in triggered, triggerless and
-overload_triggered. Earlier runs on the RTL of the same morning found four
-faults that the designers have since fixed: an expired backlog that drained
-at the read rate, so that in overload every hit expired and the link
-carried about 0.04 hits per clock; EXPIRED counts lost at PAIRS = 16 and
-DEPTH = 256 after the second expired hit per clock was added; and two
-checkers that fired on inputs in the clock after the reset pin rose.
+Both simulators give the same figures in triggered, triggerless,
+overload_triggered, latency_write_due and ts_reset_keepalive. Earlier runs
+on the RTL of the same morning found four faults that the designers have
+since fixed: an expired backlog that drained at the read rate, so that in
+overload every hit expired and the link carried about 0.04 hits per clock;
+EXPIRED counts lost at PAIRS = 16 and DEPTH = 256 after the second expired
+hit per clock was added; and two checkers that fired on inputs in the clock
+after the reset pin rose.
 
 6.2 Measured figures
 --------------------
@@ -295,7 +318,7 @@ Overload triggerless, AGE_LIMIT 496    frames of 16 back  217 of 217 frames of  
 Overload triggerless, AGE_LIMIT 2047   frames of 16 back  217 of 217, busy      overload_triggerless
                                        to back            1.000; OVERFLOW
                                                           7,319, EXPIRED 5,404
-Overload triggered, AGE_LIMIT 496      frames of 16 back  7 of 709 frames of    overload_triggered
+Overload triggered, AGE_LIMIT 496      frames of 16 back  7 of 709 frames of    overload_triggered_busy
                                        to back            16, busy 0.923;
                                                           EXPIRED 13,981
 Overload triggered, AGE_LIMIT 2047     frames of 16 back  217 of 217, busy      overload_triggered
@@ -312,6 +335,17 @@ Keepalive frame spacing on an idle     IDLE_FRAME         256, 5, 37, 500 and   
 link                                                      3,000 at IDLE_FRAME
                                                           256, 1, 37, 500 and
                                                           3,000
+Kept hits due at once with a cleared   discarded          63 after the LATENCY  latency_write_due
+ring bit not written since                                writes and 77 after
+                                                          the resets, in 1,529
+                                                          and 980 kept hits,
+                                                          which DISCARDED,
+                                                          SENT and EXPIRED
+                                                          account for
+Frame starts after a TS_RESET pulse    none in e, then    9 of 9 pulses         ts_reset_keepalive
+four clocks either side of a CRC low   the new epoch bit,
+byte, keepalive due                    keepalive at the
+                                       next idle comma
 ====================================== ================== ===================== =====================
 
 The triggerless latency has no target in the specification; the figure of
@@ -350,18 +384,20 @@ and the test reports the peak instead of checking it.
 
 Seeds 2 and 3 of triggered, triggerless, corners and ts_reset passed in
 Verilator on the RTL of commit 7decc4f, and seeds 2 and 3 of every test
-passed in the four-state simulator apart from ``overload_triggered`` (the
-known issue) and ``buffer_full``. Its Poisson triggers matched fewer hits
-than the link takes at those seeds, so the buffer never filled, and the
-test now fires a trigger every 100 clocks; it then passes at seeds 1 to 3
-with the buffer full for more than 17,000 clocks. On the testbench of
-commit 4a3e750, seeds 4 and 5 of every test passed in the four-state
-simulator apart from ``overload_triggered``, whose link was busy 0.932 and
-0.948 of the clocks at AGE_LIMIT 496. The triggered load sent 1,111 of
-1,111 and 1,143 of 1,143 hits in a window and none outside, with a
-latency of at most 81 and 96 clocks. The triggerless load had a latency
-of at most 163 and 159 clocks (3 and 0 hits above 160) at a link use of
-0.993 and 0.990.
+passed in the four-state simulator apart from the busy figure of the
+triggered overload (the known issue) and ``buffer_full``. Its Poisson
+triggers matched fewer hits than the link takes at those seeds, so the
+buffer never filled, and the test now fires a trigger every 100 clocks; it
+then passes at seeds 1 to 3 with the buffer full for more than 17,000
+clocks. On the testbench of commit 4a3e750, seeds 4 and 5 of every test
+passed in the four-state simulator apart from the busy figure of the
+triggered overload, with the link busy 0.932 and 0.948 of the clocks at
+AGE_LIMIT 496. The triggered load sent 1,111 of 1,111 and 1,143 of 1,143
+hits in a window and none outside, with a latency of at most 81 and 96
+clocks. The triggerless load had a latency of at most 163 and 159 clocks (3
+and 0 hits above 160) at a link use of 0.993 and 0.990. Seeds 2 and 3 of
+latency_write_due, ts_reset_keepalive and overload_triggered passed in the
+four-state simulator on the present testbench and checkers.
 
 7 Not Run
 =========

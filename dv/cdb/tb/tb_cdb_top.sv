@@ -614,6 +614,14 @@ module tb_cdb_top;
     check_crc_examples();
     run_test(test_name);
     finish_test();
+    if (target_alone) begin
+      $display("%s: other checks of this run, %0d passed and %0d failed, are the verdict of test %s", test_name,
+               checks_passed + model.checks_passed - target_passed,
+               checks_failed + model.checks_failed - target_failed, target_other);
+      $display("%0d passed, %0d failed", target_passed, target_failed);
+      if (target_failed > 0) $fatal(1, "test %s failed", test_name);
+      $finish;
+    end
     $display("%0d passed, %0d failed", checks_passed + model.checks_passed, checks_failed + model.checks_failed);
     if (checks_failed + model.checks_failed > 0) $fatal(1, "test %s failed", test_name);
     $finish;

@@ -172,24 +172,27 @@ endtask
 // ============================================================================
 task automatic run_test(input string name);
   case (name)
-    "smoke":                test_smoke();
-    "regs":                 test_regs();
-    "triggered":            test_triggered();
-    "triggerless":          test_triggerless();
-    "overload_triggerless": test_overload_triggerless();
-    "overload_triggered":   test_overload_triggered();
-    "expiry":               test_expiry();
-    "settings":             test_settings();
-    "enable_wait":          test_enable_wait();
-    "enable_traffic":       test_enable_traffic();
-    "pair_enable":          test_pair_enable();
-    "buffer_full":          test_buffer_full();
-    "ts_reset":             test_ts_reset();
-    "keepalive":            test_keepalive();
-    "races":                test_races();
-    "reset":                test_reset();
-    "reset_eoc_kept":       test_reset(1'b1);
-    "corners":              test_corners();
+    "smoke":                   test_smoke();
+    "regs":                    test_regs();
+    "triggered":               test_triggered();
+    "triggerless":             test_triggerless();
+    "overload_triggerless":    test_overload_triggerless();
+    "overload_triggered":      test_overload_triggered();
+    "overload_triggered_busy": test_overload_triggered_busy();
+    "expiry":                  test_expiry();
+    "settings":                test_settings();
+    "enable_wait":             test_enable_wait();
+    "enable_traffic":          test_enable_traffic();
+    "pair_enable":             test_pair_enable();
+    "buffer_full":             test_buffer_full();
+    "ts_reset":                test_ts_reset();
+    "keepalive":               test_keepalive();
+    "latency_write_due":       test_latency_write_due();
+    "ts_reset_keepalive":      test_ts_reset_keepalive();
+    "races":                   test_races();
+    "reset":                   test_reset();
+    "reset_eoc_kept":          test_reset(1'b1);
+    "corners":                 test_corners();
     default: check(1'b0, $sformatf("no test named %s", name));
   endcase
 endtask

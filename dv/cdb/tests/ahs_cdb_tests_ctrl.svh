@@ -470,6 +470,235 @@ task automatic test_keepalive();
 endtask
 
 // ============================================================================
+// latency_write_due: hits due at once after a clear of the decision ring
+// ============================================================================
+int tick_of[longint];   // tick on the bus, by clock
+bit tick_watch = 1'b0;
+
+task automatic watch_ticks();
+  while (tick_watch) begin
+    @(negedge clk);
+    tick_of[cycle] = int'(gray_decode(ts_gray[10:0]));
+  end
+endtask
+
+// Every kept hit of a run is either sent or discarded, or expired behind a
+// head that waits
+task automatic check_discarded(input string what, input longint value[CNT_N], input int kept, input int behind);
+  check(value[CNT_DISCARDED] + value[CNT_SENT] + value[CNT_EXPIRED] == kept,
+        $sformatf("%s: DISCARDED %0d, SENT %0d and EXPIRED %0d for %0d hits kept at their read", what,
+                  value[CNT_DISCARDED], value[CNT_SENT], value[CNT_EXPIRED], kept));
+  check(behind > 0, $sformatf("%s: %0d hits due at once with their ring bit cleared and not written since", what,
+                              behind));
+  $display("%s: %0d hits kept, %0d of them due at once with their ring bit cleared, %0d discarded, %0d sent", what,
+           kept, behind, value[CNT_DISCARDED], value[CNT_SENT]);
+endtask
+
+// LATENCY written while disabled and idle clears the ring at the end of
+// clock a + 1, so a hit of clock h with h + LATENCY + WINDOW - 1 <= a + 1
+// finds its bit cleared and never written again when it is read after
+// ENABLE is set. After a reset the ring is clear, and an older hit still in
+// the matrix can be read at an age above DECIDE_AGE plus the ticks since
+// the reset, with its bit never written since.
+task automatic test_latency_write_due();
+  longint value[CNT_N];
+  longint from;
+  longint clear_clock[$];
+  longint enable_clock[$];
+  int     kept;
+  int     behind;
+  int     reset_ticks[5];
+  start();
+  tick_watch = 1'b1;
+  fork
+    watch_ticks();
+  join_none
+  drain_min = 60;
+  drain_max = T_COL;
+  hit_rate  = 0.3;
+  repeat (200) @(negedge clk);
+
+  // LATENCY 20 written while idle, then ENABLE set, no triggers; the last
+  // round with triggers
+  from = cycle;
+  for (int round = 0; round < 5; round++) begin
+    set_ctrl(1'b0, 1'b0);
+    wait_idle();
+    reg_write(R_LATENCY, 20);
+    clear_clock.push_back(clear_at[$]);
+    set_ctrl(1'b1, 1'b0);
+    enable_clock.push_back(enable_hist[$].access + 1);
+    if (round == 4) trigger_rate = 0.02;
+    repeat ((round == 4) ? 3000 : tb_rng.range(300, 600)) @(negedge clk);
+  end
+  hit_rate = 0.0;
+  drain();
+  check_counters("latency_write_due after the write", value);
+  kept   = 0;
+  behind = 0;
+  foreach (hits[id]) begin
+    int round;
+    if (hits[id].return_cycle < from || hit_kept(id) != 1) continue;
+    kept++;
+    round = -1;
+    foreach (enable_clock[i]) if (enable_clock[i] <= hits[id].return_cycle + 1) round = i;
+    if (round >= 0 && hits[id].hit_cycle + set_latency + set_window - 1 <= clear_clock[round]) behind++;
+  end
+  check_discarded("latency_write_due after the write", value, kept, behind);
+  score_windows(enable_clock[4], cycle, "latency_write_due after the write");
+
+  // ENABLE set in the first clocks after a reset, the EoCs kept through it.
+  // The reset falls at the given tick, so that the older hits are read at
+  // ages around 2,110 minus that tick, at most AGE_LIMIT and above
+  // DECIDE_AGE.
+  reset_ticks = '{1625, 1640, 1655, 1670, 1685};
+  foreach (reset_ticks[round]) begin
+    string  name;
+    longint reset_at;
+    name     = $sformatf("latency_write_due reset at tick %0d", reset_ticks[round]);
+    hit_rate = 0.3;
+    wait_tick(reset_ticks[round]);
+    reset_at = cycle;
+    pin_reset(2);
+    set_ctrl(1'b1, 1'b0);
+    repeat (600) @(negedge clk);
+    hit_rate = 0.0;
+    drain();
+    check_counters(name, value);
+    kept   = 0;
+    behind = 0;
+    foreach (hits[id]) begin
+      longint    r;
+      int        age;
+      bit [31:0] ctrl;
+      r = hits[id].return_cycle;
+      if (hits[id].read_cycle <= reset_at || r < 0) continue;
+      ctrl = enable_word_at(-1, r + 1);
+      if (!ctrl[0]) continue;
+      if (hits[id].epoch_bit != bus_epoch_of[(r + 1) % 4096]) continue;
+      age = (tick_of[r + 1] - int'(hits[id].word[15:5])) & 11'h7FF;
+      if (age > set_age_limit) continue;
+      kept++;
+      if (age - (set_latency + set_window - 1) > tick_of[r + 1]) behind++;
+    end
+    check(value[CNT_SENT] == 0, $sformatf("%s: no hit sent with no trigger (%0d)", name, value[CNT_SENT]));
+    check_discarded(name, value, kept, behind);
+  end
+  tick_watch = 1'b0;
+  drain_min  = 2;
+endtask
+
+// ============================================================================
+// ts_reset_keepalive: TS_RESET around the end of a frame with a keepalive due
+// ============================================================================
+typedef struct {
+  longint comma;
+  int     count;
+  bit     epoch_bit;
+} frame_start_t;
+
+frame_start_t frame_starts[$];
+bit           start_watch = 1'b0;
+
+// Frame starts taken from the monitor once the count byte is parsed
+task automatic watch_starts();
+  longint last;
+  bit     waiting;
+  last    = u_link.last_start;
+  waiting = 1'b0;
+  while (start_watch) begin
+    @(negedge clk);
+    if (waiting && u_link.state != u_link.S_COUNT) begin
+      frame_start_t f;
+      f.comma     = last;
+      f.count     = u_link.frame.count;
+      f.epoch_bit = u_link.frame.epoch_bit;
+      frame_starts.push_back(f);
+      waiting = 1'b0;
+    end
+    if (u_link.last_start != last) begin
+      last    = u_link.last_start;
+      waiting = 1'b1;
+    end
+  end
+endtask
+
+// Triggerless at one hit per clock, so that frames of 16 hits run back to
+// back, 69 clocks apart, and with IDLE_FRAME 54 a keepalive frame is due at
+// every frame end. The pulse p is swept from four clocks before the clock L
+// of a frame's CRC low byte to four after it. No frame starts in the event
+// clock e = p + 1. A pulse in L - 4 to L leaves the output FIFO empty, so a
+// keepalive frame with the new epoch bit starts at the next comma, in L + 1,
+// or in e + 1 when e is that comma.
+task automatic test_ts_reset_keepalive();
+  longint value[CNT_N];
+  longint pulses[$];
+  longint crc_lows[$];
+  bit     new_epoch[$];
+  start();
+  configure(1'b1);
+  reg_write(R_IDLE_FRAME, 54);
+  set_ctrl(1'b1, 1'b1);
+  hit_rate    = 1.0;
+  start_watch = 1'b1;
+  fork
+    watch_starts();
+  join_none
+  repeat (1500) @(negedge clk);
+
+  // pulses more than A_READ_MAX apart
+  for (int offset = -4; offset <= 4; offset++) begin
+    while (!(u_link.state == u_link.S_HITS && u_link.bytes_left == 3)) @(negedge clk);
+    crc_lows.push_back(cycle + 4);
+    repeat (4 + offset) @(negedge clk);
+    ts_reset = 1'b1;
+    pulses.push_back(cycle);
+    @(negedge clk);
+    ts_reset = 1'b0;
+    new_epoch.push_back(ts_gray[11]);
+    repeat (1300) @(negedge clk);
+  end
+  hit_rate = 0.0;
+  drain(400000);
+  start_watch = 1'b0;
+  check_counters("ts_reset_keepalive", value);
+  check(value[CNT_FLUSHED] > 0, $sformatf("ts_reset_keepalive: flushed hits counted (%0d)", value[CNT_FLUSHED]));
+
+  foreach (pulses[i]) begin
+    longint event_clock;
+    longint crc_low;
+    int     offset;
+    int     next;
+    string  name;
+    event_clock = pulses[i] + 1;
+    crc_low     = crc_lows[i];
+    offset      = int'(pulses[i] - crc_low);
+    name        = $sformatf("ts_reset_keepalive: pulse %0d clocks from a CRC low byte", offset);
+    next        = -1;
+    foreach (frame_starts[j]) begin
+      check(frame_starts[j].comma != event_clock,
+            $sformatf("%s: frame started in the event clock %0d", name, event_clock));
+      if (next < 0 && frame_starts[j].comma > event_clock) next = j;
+    end
+    if (next < 0) begin
+      check(1'b0, $sformatf("%s: a frame after the event clock %0d", name, event_clock));
+      continue;
+    end
+    check(frame_starts[next].epoch_bit == new_epoch[i],
+          $sformatf("%s: first frame after the event, comma in %0d, with the new epoch bit", name,
+                    frame_starts[next].comma));
+    if (offset <= 0) begin
+      longint expect_comma;
+      expect_comma = (offset == 0) ? event_clock + 1 : crc_low + 1;
+      check(frame_starts[next].comma == expect_comma && frame_starts[next].count == 0,
+            $sformatf("%s: frame with its comma in %0d and %0d hits, keepalive expected in %0d", name,
+                      frame_starts[next].comma, frame_starts[next].count, expect_comma));
+    end
+  end
+  $display("ts_reset_keepalive: %0d pulses, %0d frame starts checked", pulses.size(), frame_starts.size());
+endtask
+
+// ============================================================================
 // reset: the block reset in mid-traffic, then an access at every port in the
 // first clocks after it
 // ============================================================================

@@ -141,11 +141,30 @@ function automatic void saturation_start();
   sat_full   = frames_full;
 endfunction
 
+// Role of the saturated-link figure at the reset AGE_LIMIT
+localparam int BUSY_CHECKED  = 0;   // one check among the others
+localparam int BUSY_REPORTED = 1;   // printed, not checked
+localparam int BUSY_ALONE    = 2;   // the only check of the verdict
+
+// A target test passes or fails on its target checks alone. Every other
+// check of the same run is reported, and decides the verdict of the test
+// that runs the same stimulus with the figure reported only.
+bit     target_alone  = 1'b0;
+int     target_passed = 0;
+int     target_failed = 0;
+string  target_other  = "";
+
+function automatic void target_check(input bit ok, input string what);
+  if (ok) target_passed++;
+  else target_failed++;
+  check(ok, what);
+endfunction
+
 // Two phases with the EoCs kept short, so that hits are read young and the
 // link saturates: at the reset AGE_LIMIT the buffer level cannot pass about
 // AGE_LIMIT hits and only expiry is reached; at the largest AGE_LIMIT the
 // buffer overflows as well.
-task automatic overload_run(input bit mode, input string what);
+task automatic overload_run(input bit mode, input string what, input int busy_role = BUSY_CHECKED);
   longint value[CNT_N];
   int     clocks;
   clocks = run_clocks(15000);
@@ -153,6 +172,7 @@ task automatic overload_run(input bit mode, input string what);
   for (int phase = 0; phase < 2; phase++) begin
     string name;
     real   busy;
+    string busy_text;
     name = $sformatf("%s AGE_LIMIT %0d", what, (phase == 0) ? AGE_LIMIT_RESET : AGE_LIMIT_MAX);
     if (mode) configure(1'b1, LATENCY_RESET, WINDOW_RESET, (phase == 0) ? AGE_LIMIT_RESET : AGE_LIMIT_MAX);
     else configure(1'b0, LATENCY_RESET, WINDOW_MAX, (phase == 0) ? AGE_LIMIT_RESET : AGE_LIMIT_MAX);
@@ -177,7 +197,9 @@ task automatic overload_run(input bit mode, input string what);
     figures_on = 1'b0;
     $display("%s: link busy %0.4f of %0d clocks, %0d frames, %0d of them with FRAME_MAX hits", name, busy,
              link_clocks - sat_clocks, frames_checked - sat_frames, frames_full - sat_full);
-    check(busy > 0.999, $sformatf("%s: frames back to back on the saturated link (%0.4f)", name, busy));
+    busy_text = $sformatf("%s: frames back to back on the saturated link (%0.4f)", name, busy);
+    if (phase == 1 || busy_role == BUSY_CHECKED) check(busy > 0.999, busy_text);
+    else if (busy_role == BUSY_ALONE) target_check(busy > 0.999, busy_text);
     hit_rate     = 0.0;
     trigger_rate = 0.0;
     eoc_depth    = E_DEPTH;
@@ -198,8 +220,17 @@ task automatic test_overload_triggerless();
   overload_run(1'b1, "overload_triggerless");
 endtask
 
+// The link misses saturation at the reset AGE_LIMIT in triggered mode. That
+// figure alone is the verdict of overload_triggered_busy, so that
+// overload_triggered still fails on any other check of the same run.
 task automatic test_overload_triggered();
-  overload_run(1'b0, "overload_triggered");
+  overload_run(1'b0, "overload_triggered", BUSY_REPORTED);
+endtask
+
+task automatic test_overload_triggered_busy();
+  target_alone = 1'b1;
+  target_other = "overload_triggered";
+  overload_run(1'b0, "overload_triggered_busy", BUSY_ALONE);
 endtask
 
 // ============================================================================

@@ -1,16 +1,12 @@
 // ============================================================================
 // ahs_cdb_decide_chk.sv : ring bit final at every head decision
 // ============================================================================
-module ahs_cdb_decide_chk #(
-    parameter RING = 2048
-) (
+module ahs_cdb_decide_chk (
     input wire        clk,
     input wire        rst_n,
     input wire        cfg_mode,
     input wire [ 9:0] cfg_decide_age,
     input wire [10:0] cfg_age_limit,
-    input wire        settings_clear,
-    input wire        ts_reset_event,
     input wire [10:0] tick,
     input wire [10:0] look_ts,
     input wire        look_bit,
@@ -48,33 +44,25 @@ module ahs_cdb_decide_chk #(
     assign checking = armed_q && active_q;
 
     // ------------------------------------------------------------------------
-    // Ring entries written since the last clear
+    // Ring bit of the head
     // ------------------------------------------------------------------------
-    // The tick runs on by one per clock between clears, so an entry written
-    // since the last clear whose tick is older than DECIDE_AGE holds the
-    // final bit of that tick.
-    wire              clear = ts_reset_event || settings_clear;
-    wire [TICK_W-1:0] write_ts = tick - {1'b0, cfg_decide_age};
-    reg  [  RING-1:0] written_q;
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            written_q <= '0;
-        end else if (clear) begin
-            written_q <= '0;
-        end else begin
-            written_q[write_ts] <= 1'b1;
-        end
-    end
-
+    // The write index passes a tick when the tick is DECIDE_AGE old, so the
+    // bit of an older tick is final. This holds also for a tick whose write
+    // came before the last clear or was skipped when DECIDE_AGE fell,
+    // because the clear left its bit clear and no later trigger selects it.
     wire [TICK_W-1:0] look_age = tick - look_ts;
-    wire              look_final = written_q[look_ts] && (look_age > {1'b0, cfg_decide_age});
+    wire              look_final = look_age > {1'b0, cfg_decide_age};
     reg               look_final_q;
     reg               mode_q;
 
-    always @(posedge clk) begin
-        look_final_q <= look_final;
-        mode_q       <= cfg_mode;
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            look_final_q <= 1'b0;
+            mode_q       <= 1'b0;
+        end else begin
+            look_final_q <= look_final;
+            mode_q       <= cfg_mode;
+        end
     end
 
     // ------------------------------------------------------------------------
@@ -121,8 +109,6 @@ bind ahs_cdb_top ahs_cdb_decide_chk u_decide_chk (
     .cfg_mode      (cfg_mode),
     .cfg_decide_age(cfg_decide_age),
     .cfg_age_limit (cfg_age_limit),
-    .settings_clear(settings_clear),
-    .ts_reset_event(ts_reset_event),
     .tick          (tick),
     .look_ts       (look_ts),
     .look_bit      (look_bit),

@@ -341,14 +341,28 @@ module ahs_cdb_framer_chk (
     // ------------------------------------------------------------------------
     a_frame_size :
     assert property (@(posedge clk) disable iff (!checking)
-        frame_start |-> frame_count <= cfg_frame_max && {1'b0, frame_count} <= (ts_reset_event ? 6'd0 : level)
-            && (frame_count == cfg_frame_max || {1'b0, frame_count} == (ts_reset_event ? 6'd0 : level)))
+        frame_start |-> frame_count <= cfg_frame_max && {1'b0, frame_count} <= level
+            && (frame_count == cfg_frame_max || {1'b0, frame_count} == level))
     else $error("frame count is not min(level, FRAME_MAX)");
 
     a_start_when_ready :
     assert property (@(posedge clk) disable iff (!checking)
-        idle && (keepalive_due || (level != 6'd0 && !ts_reset_event)) |-> frame_start)
+        idle && !ts_reset_event && (keepalive_due || level != 6'd0) |-> frame_start)
     else $error("frame not started with hits waiting or a keepalive due");
+
+    a_no_start_in_event :
+    assert property (@(posedge clk) disable iff (!checking) ts_reset_event |-> !frame_start)
+    else $error("frame started in the TS_RESET event clock");
+
+    // A keepalive held back by the event clock stays due, so it starts in
+    // the next clock that is not an event clock. Only a new IDLE_FRAME can
+    // withdraw it.
+    a_keepalive_after_event :
+    assert property (@(posedge clk) disable iff (!checking)
+        idle && ts_reset_event && keepalive_due |=> idle && (keepalive_due || $changed(
+        cfg_idle_frame
+    )))
+    else $error("keepalive due in the TS_RESET event clock was dropped");
 
     a_frame_event :
     assert property (@(posedge clk) disable iff (!checking) ##1 ev_frame == $past(frame_start))
