@@ -26,6 +26,8 @@ package ahs_model_pkg;
   localparam int SORT_RESET_EITHER    = 3;     // last byte at +3: also fifo overflow
   localparam int RESYNC_OVERFLOW      = 8;     // comma at +8 or earlier after the rise: fifo overflow
   localparam int RESYNC_NORMAL        = 15;    // comma at +15 or later: normal
+  localparam int RESYNC_NORMAL_JOINT  = 23;    // after resets seen together, from the later rise
+  localparam int JOINT_SORT_EDGES     = 64;    // pulses this close are seen together
 
   // Crossing FIFO behind a waiting barrier, in entries and link edges, the
   // specification's. Frames up to RELEASE_DRAIN after run_cmd_ready returns
@@ -224,42 +226,136 @@ package ahs_model_pkg;
     return s;
   endfunction
 
-  // Fate of a frame at the first sort-domain reset it meets. Edges after the
-  // reset count from the later pin to rise when both resets are seen
-  // together.
+  // Reset pulses of either pin seen together form one group. Each sort-domain
+  // reset keeps the earlier and the later rise of its group, and whether it
+  // is the first sort-domain reset there.
+  longint sort_first_rise[];
+  longint sort_last_rise[];
+  bit     sort_joint[];
+  bit     sort_lead[];
+
+  // Time of the n-th rising edge of sort_clk after t, for the free-running clock
+  function automatic longint sort_edge_after(input longint t, input int n);
+    if (t < SORT_HALF) return SORT_HALF + (n - 1) * SORT_PERIOD;
+    return SORT_HALF + ((t - SORT_HALF) / SORT_PERIOD + n) * SORT_PERIOD;
+  endfunction
+
+  function automatic void sort_rise_edges();
+    longint on_t[$];
+    longint off_t[$];
+    int     order[$];
+    int     group[];
+    int     count[int];
+    longint first_rise[int];
+    longint last_rise[int];
+    bit     led[int];
+    int     g;
+    longint latest;
+    longint rise;
+    int     n_sort;
+
+    n_sort = sort_reset_on.size();
+    foreach (sort_reset_on[i]) begin
+      on_t.push_back(sort_reset_on[i]);
+      off_t.push_back((i < sort_reset_off.size()) ? sort_reset_off[i] : 64'h3FFF_FFFF_FFFF_FFFF);
+    end
+    foreach (link_reset_on[j]) begin
+      on_t.push_back(link_reset_on[j]);
+      off_t.push_back((j < link_reset_off.size()) ? link_reset_off[j] : 64'h3FFF_FFFF_FFFF_FFFF);
+    end
+    foreach (on_t[i]) order.push_back(i);
+    order.sort() with (on_t[item]);
+
+    // Groups in order of the falls. A pulse joins the group when it falls
+    // before the 64th sort clock edge after the latest rise there.
+    group  = new[on_t.size()];
+    g      = -1;
+    latest = 0;
+    foreach (order[n]) begin
+      if (g < 0 || on_t[order[n]] >= sort_edge_after(latest, JOINT_SORT_EDGES)) begin
+        g++;
+        latest = 0;
+      end
+      group[order[n]] = g;
+      rise            = edge_of(off_t[order[n]]);
+      if (off_t[order[n]] > latest) latest = off_t[order[n]];
+      count[g] = count.exists(g) ? count[g] + 1 : 1;
+      if (!first_rise.exists(g) || rise < first_rise[g]) first_rise[g] = rise;
+      if (!last_rise.exists(g) || rise > last_rise[g]) last_rise[g] = rise;
+    end
+
+    sort_first_rise = new[n_sort];
+    sort_last_rise  = new[n_sort];
+    sort_joint      = new[n_sort];
+    sort_lead       = new[n_sort];
+    for (int i = 0; i < n_sort; i++) begin
+      g = group[i];
+      sort_first_rise[i] = first_rise[g];
+      sort_last_rise[i]  = last_rise[g];
+      sort_joint[i]      = count[g] > 1;
+      sort_lead[i]       = !led.exists(g);
+      led[g]             = 1'b1;
+    end
+  endfunction
+
+  // Fate of a frame at the sort-domain resets it meets. The overflow bound
+  // of the first reset of a group counts from the earlier rise and that of
+  // a later one from its own rise. A frame past the overflow bound may have
+  // been handled normally after an early release, and then meets the rows
+  // of each later fall as well.
   function automatic int sort_reset_fate(input frame_rec_t fr, output int idx);
     longint fall;
     longint rise;
-    idx = -1;
+    longint normal;
+    bit     either;
+    idx    = -1;
+    either = 1'b0;
     foreach (sort_reset_on[i]) begin
-      rise = edge_of(sort_reset_off[i]);
-      foreach (link_reset_on[j]) begin
-        if (j < link_reset_off.size() && link_reset_on[j] < sort_reset_off[i] + SORT_PERIOD &&
-            link_reset_off[j] + SORT_PERIOD > sort_reset_on[i] && edge_of(link_reset_off[j]) > rise)
-          rise = edge_of(link_reset_off[j]);
-      end
-      if (fr.comma_edge >= rise + RESYNC_NORMAL) continue;
+      normal = sort_last_rise[i] + (sort_joint[i] ? RESYNC_NORMAL_JOINT : RESYNC_NORMAL);
+      if (fr.comma_edge >= normal) continue;
       fall = edge_of(sort_reset_on[i]);
-      idx  = i;
-      if (fr.last_edge <= fall + SORT_RESET_KEPT) return SR_KEPT;
+      rise = (i < sort_reset_off.size()) ? edge_of(sort_reset_off[i]) : 64'h3FFF_FFFF_FFFF_FFFF;
+      if (sort_lead[i]) rise = sort_first_rise[i];
+      idx = i;
+      if (fr.last_edge <= fall + SORT_RESET_KEPT) return either ? SR_KEPT_OR_OVERFLOW : SR_KEPT;
       if (fr.last_edge <= fall + SORT_RESET_EITHER) return SR_KEPT_OR_OVERFLOW;
       if (fr.comma_edge <= rise + RESYNC_OVERFLOW) return SR_OVERFLOW;
-      return SR_NORMAL_OR_OVERFLOW;
+      either = 1'b1;
     end
-    return SR_NONE;
+    return either ? SR_NORMAL_OR_OVERFLOW : SR_NONE;
   endfunction
 
   // Link edge at which run_cmd_ready returned after the command accepted at
   // edge k, a far edge if it never did, or -1 for a command that set no
   // barrier
   function automatic longint barrier_end(input longint k);
-    int bi;
-    bi = -1;
-    foreach (cmd_busy_from[i]) begin
-      if (cmd_busy_from[i] >= k && cmd_busy_from[i] <= k + 3) bi = i;
+    int lo;
+    int hi;
+    int mid;
+    lo = 0;
+    hi = cmd_busy_from.size();
+    while (lo < hi) begin
+      mid = (lo + hi) / 2;
+      if (cmd_busy_from[mid] <= k + 3) lo = mid + 1;
+      else hi = mid;
     end
-    if (bi < 0) return -1;
-    return (bi < cmd_busy_to.size()) ? cmd_busy_to[bi] : 64'h3FFF_FFFF_FFFF_FFFF;
+    if (lo == 0 || cmd_busy_from[lo - 1] < k) return -1;
+    return (lo - 1 < cmd_busy_to.size()) ? cmd_busy_to[lo - 1] : 64'h3FFF_FFFF_FFFF_FFFF;
+  endfunction
+
+  // Last command accepted at least one edge before edge ce, or -1
+  function automatic int command_before(input longint ce);
+    int lo;
+    int hi;
+    int mid;
+    lo = 0;
+    hi = cmd_log.size();
+    while (lo < hi) begin
+      mid = (lo + hi) / 2;
+      if (cmd_log[mid].at_edge + 1 <= ce) lo = mid + 1;
+      else hi = mid;
+    end
+    return lo - 1;
   endfunction
 
   // Latest link edge of the window check of a frame's hits. A frame whose
@@ -269,11 +365,12 @@ package ahs_model_pkg;
     longint last;
     longint done;
     last = fr.last_edge + DT_TICKS;
-    foreach (cmd_log[i]) begin
-      if (cmd_log[i].at_edge + 1 > fr.comma_edge) break;
+    // Barriers end in command order, so the newest one that ended decides
+    for (int i = command_before(fr.comma_edge); i >= 0; i--) begin
       done = barrier_end(cmd_log[i].at_edge);
       if (done < 0 || done >= 64'h3FFF_FFFF_FFFF_FFFF - RELEASE_DRAIN) continue;
       if (fr.comma_edge <= done + RELEASE_DRAIN && done + RELEASE_DRAIN > last) last = done + RELEASE_DRAIN;
+      break;
     end
     return last;
   endfunction
@@ -289,11 +386,7 @@ package ahs_model_pkg;
     longint release_edge;
     bit     fits;
 
-    c = -1;
-    foreach (cmd_log[i]) begin
-      if (cmd_log[i].at_edge + 1 > fr.comma_edge) break;
-      c = i;
-    end
+    c = command_before(fr.comma_edge);
     if (c < 0) return ST_NONE;
     k  = cmd_log[c].at_edge;
     release_edge = barrier_end(k);
@@ -310,6 +403,39 @@ package ahs_model_pkg;
     return fits ? ST_NONE : ST_EITHER;
   endfunction
 
+  // First accepted trailer of each bucket
+  longint first_trailer[longint];
+
+  function automatic void first_trailers();
+    longint key;
+    first_trailer.delete();
+    foreach (slice_log[i]) begin
+      key = {8'(slice_log[i].epoch_true), 32'(slice_log[i].b & B_MASK)};
+      if (!first_trailer.exists(key)) first_trailer[key] = slice_log[i].t_trailer;
+    end
+  endfunction
+
+  function automatic bit sent_before(input int e, input int b, input longint t);
+    longint key;
+    key = {8'(e), 32'(b & B_MASK)};
+    return first_trailer.exists(key) && first_trailer[key] < t;
+  endfunction
+
+  // Trailers are logged in order, so the first one after t is found by halves
+  function automatic bit trailer_between(input longint t_from, input longint t_to);
+    int lo;
+    int hi;
+    int mid;
+    lo = 0;
+    hi = slice_log.size();
+    while (lo < hi) begin
+      mid = (lo + hi) / 2;
+      if (slice_log[mid].t_trailer <= t_from) lo = mid + 1;
+      else hi = mid;
+    end
+    return lo < slice_log.size() && slice_log[lo].t_trailer < t_to;
+  endfunction
+
   // A stored hit survives a sort-domain reset only in a slice already sent,
   // and a drop only if a trailer sent before the reset can have carried it.
   function automatic bit [OC_N-1:0] sort_reset_outcomes(input int hi, input bit [OC_N-1:0] s);
@@ -318,28 +444,18 @@ package ahs_model_pkg;
     bit [OC_N-1:0] kept;
     bit [OC_N-1:0] drops;
     bit            sent;
-    bit            carried;
     fall    = sort_reset_on[hit_sort_reset[hi]];
     dropped = link_edge_time(frame_log[hit_log[hi].frame].last_edge);
     kept    = s & ((1 << OC_ABSENT) | (1 << OC_VANISH));
     drops   = s & ~((1 << OC_STORED) | (1 << OC_ABSENT) | (1 << OC_VANISH));
     if (s[OC_STORED]) begin
-      sent = 1'b0;
-      foreach (slice_log[i]) begin
-        if (slice_log[i].t_trailer >= fall) break;
-        if (slice_log[i].epoch_true == hit_place[hi] && (slice_log[i].b == (hit_bucket[hi] & B_MASK) ||
-                                                          slice_log[i].b == (hit_bucket_alt[hi] & B_MASK)))
-          sent = 1'b1;
-      end
+      sent = sent_before(hit_place[hi], hit_bucket[hi], fall) ||
+             sent_before(hit_place[hi], hit_bucket_alt[hi], fall);
       kept |= sent ? (1 << OC_STORED) : (1 << OC_VANISH);
     end
     if (drops != 0) begin
-      carried = 1'b0;
-      foreach (slice_log[i]) begin
-        if (slice_log[i].t_trailer > dropped && slice_log[i].t_trailer < fall) carried = 1'b1;
-      end
       kept |= (1 << OC_VANISH);
-      if (carried) kept |= drops;
+      if (trailer_between(dropped, fall)) kept |= drops;
     end
     return kept;
   endfunction
@@ -561,6 +677,7 @@ package ahs_model_pkg;
     int            fill[16];
     int            stall;
 
+    sort_rise_edges();
     nh = hit_log.size();
     hit_set       = new[nh];
     hit_bucket    = new[nh];
@@ -621,14 +738,22 @@ package ahs_model_pkg;
         continue;
       end
 
-      // Link-domain reset: back to HUNT, counters cleared
+      // Link-domain reset: back to HUNT, counters restart. A frame on the
+      // link while the domain is in reset leaves the counts unknown, and so
+      // do symbol errors, which are not logged frame by frame.
       unknown = 1'b0;
       while (lr_seen[l] < link_reset_on.size() && edge_of(link_reset_on[lr_seen[l]]) <= fr.last_edge) begin
         if (edge_of(link_reset_on[lr_seen[l]]) >= fr.comma_edge - 1) unknown = 1'b1;
-        state[l]      = LK_HUNT;
-        good_run[l]   = 0;
-        bad_run[l]    = 0;
-        link_known[l] = 1'b0;
+        if (lr_seen[l] >= link_reset_off.size() || fr.comma_edge <= edge_of(link_reset_off[lr_seen[l]]) + 3)
+          unknown = 1'b1;
+        state[l]    = LK_HUNT;
+        good_run[l] = 0;
+        bad_run[l]  = 0;
+        for (int c = 0; c < 9; c++) begin
+          link_lo[l][c] = 0;
+          link_hi[l][c] = 0;
+        end
+        link_known[l] = !cfg_wild_links[l] && bfm_symbols[l] == 0;
         lr_seen[l]++;
       end
 
@@ -753,6 +878,7 @@ package ahs_model_pkg;
     group_quota(keys);
 
     // Sort-domain resets, once quota and overflow are known
+    first_trailers();
     foreach (hit_set[i]) begin
       if (hit_sort_reset[i] >= 0 && !cfg_wild_links[hit_log[i].link]) hit_set[i] = sort_reset_outcomes(i, hit_set[i]);
     end
