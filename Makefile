@@ -32,7 +32,8 @@ TESTS       := smoke uc1 uc1_bp latency long_bp run_ctrl uc2 faults \
                close_race reset_link_barrier \
                stat_clear_run enable_idle lock_cfg six_ts_reset ts_reset_burst \
                close_burst ts_reset_cancel lateness_full skip_no_target token_wait \
-               start_after_reset reset_sort_overflow
+               start_after_reset reset_sort_overflow \
+               resync_hold reset_sort_twice reset_near_lateness
 
 # Every top-level test runs again from a random start state of the design in
 # Verilator, and these also in the four-state simulator

@@ -103,6 +103,14 @@ start_after_reset   RUN_START barriers right after a link-domain reset and a
                     sort-domain reset
 reset_sort_overflow Overflow drops behind a stalled output lost with a
                     sort-domain reset
+resync_hold         RUN_START accepted in the reaction window of a sort-domain
+                    reset while idle after a link-domain reset, frames at the
+                    crossing hold dropped as fifo overflow, no hit in the ring
+                    while idle
+reset_sort_twice    Two sort-domain resets 50 to 80 sort clocks apart under
+                    traffic, fifo overflow between them and no early drop
+reset_near_lateness Sort-domain reset 27 to 39 ticks before R reaches L,
+                    running and idle, slices from bucket 0 with Q = B
 stat_clear          Statistics cleared per link between two runs
 stat_clear_run      Statistics cleared during runs, also in a cycle with events
 link_enable         A link disabled between two runs, relock once enabled

@@ -884,6 +884,7 @@ endtask
 `include "ahs_tests_ctrl.svh"
 `include "ahs_tests_epoch.svh"
 `include "ahs_tests_seq.svh"
+`include "ahs_tests_resync.svh"
 
 // ============================================================================
 // Test selection
@@ -935,6 +936,9 @@ task automatic run_test(input string name);
     "token_wait": test_token_wait();
     "start_after_reset": test_start_after_reset();
     "reset_sort_overflow": test_reset_sort_overflow();
+    "resync_hold": test_resync_hold();
+    "reset_sort_twice": test_reset_sort_twice();
+    "reset_near_lateness": test_reset_near_lateness();
     default: begin
       check(1'b0, {"unknown test ", name});
     end
