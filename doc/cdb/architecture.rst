@@ -204,15 +204,16 @@ ahs_cdb_regs      14 counters of 32 bits with 14-bit increment
 
 ``make cdb-synth`` synthesizes the default build at 125 MHz (8,000 ps) with
 the ASAP7 slow-corner RVT libraries and the register-file macro, with 30 %
-of the period as the input and output budget of every port. Hold is not
-timed at synthesis. The results are listed below.
+of the period as the input and output budget of every port and with the
+clock uncertainty, input drive and output load of the block's SDC. Hold is
+not timed at synthesis. The results are listed below.
 
 ========================= ================================================
 Figure                    Value
 ========================= ================================================
-Worst setup slack         +3,809 ps, from ``apb_paddr`` through the write
+Worst setup slack         +3,683 ps, from ``apb_paddr`` through the write
                           rules to the PSLVERR flop
-Cells                     21,992, of them 4,354 registers and 8
+Cells                     22,002, of them 4,354 registers and 8
                           fakeregfile_128x64 macros
 Area                      5,450 um^2, of it 2,202 um^2 in the macros
 ========================= ================================================
@@ -222,14 +223,14 @@ The worst setup slack of each unit is listed below.
 ================ ==============
 Unit             Slack (ps)
 ================ ==============
-u_regs           +3,809
-u_eoc_read       +4,552
-u_buffer         +4,685
-u_trigger        +4,928
-top              +5,187
-u_timebase       +5,343
-u_framer         +5,871
-u_reset_sync     +7,862
+u_regs           +3,683
+u_buffer         +4,307
+u_eoc_read       +4,387
+u_trigger        +4,779
+top              +5,020
+u_timebase       +5,192
+u_framer         +5,692
+u_reset_sync     +7,714
 ================ ==============
 
 10 Reset
